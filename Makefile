@@ -1,0 +1,18 @@
+# Helike-EC build entry points; the tool-specific rules are in tools/tools.mk
+BUILD ?= build
+RTL_F := rtl/hek_top.f
+TOP := hek_top
+
+.PHONY: all lint test elab synth mutants clean
+all: lint test elab
+
+# lint: Verilator -Wall and slang on the shipped build, waivers in rtl/hek_lint.vlt
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/hek_lint.vlt -f $(RTL_F)
+	slang --top $(TOP) -Weverything -f $(RTL_F)
+
+include dv/dv.mk
+include tools/tools.mk
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,752 @@
+Helike-EC interface specification
+=================================
+
+Helike-EC is the receive DSP of a 10BASE-T1L PHY. It takes 12-bit ADC samples at
+two per symbol, removes the echo of its own transmit signal with a 192-tap
+fractionally spaced echo canceller, equalizes the far-end signal with a 16-tap
+FFE and a 48-tap DFE, and hands PAM3 decisions to the PCS. At startup it sends
+one period of PN15 and loads the echo taps by cross-correlation on the same
+lanes and storage that later run the filter and LMS. This document defines what
+is seen at the ports and registers, and every computation that the reference
+model must reproduce bit for bit. Where the RTL and this document disagree, this
+document decides which one is fixed.
+
+Clock, reset and ports
+----------------------
+
+There is one clock (``clk_i``, 75 MHz) and one active-low reset (``rst_ni``),
+asserted asynchronously and released synchronously by the integrator. Every port
+is synchronous to ``clk_i``. The ADC data and strobe arrive already retimed, so
+the block holds no synchronizer. Because there is only one domain, a reset
+returns the whole block to the reset values given below. The bank words, sample
+delay lines and TX history are data and are not reset. Nothing observable
+depends on them before the first correlation pass or the first CONVERGE slot
+overwrites them.
+
+While ``rst_ni`` is low every output is driven to zero, so ``pready_o`` is low and
+no APB transfer is accepted, no TX request is raised and no decision is valid.
+
+.. list-table:: Ports of ``hek_top``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 75 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - active-low reset
+   * - ``adc_strobe_i``
+     - in
+     - 1
+     - one-cycle pulse, ``adc_data_i`` holds a new sample in that cycle
+   * - ``adc_data_i``
+     - in
+     - 12
+     - two's complement sample, -2048 to 2047
+   * - ``dac_strobe_o``
+     - out
+     - 1
+     - one-cycle pulse in slot cycle 2, a new symbol is on ``dac_symbol_o``
+   * - ``dac_symbol_o``
+     - out
+     - 2
+     - signed PAM3 symbol (2'b01 = +1, 2'b00 = 0, 2'b11 = -1), held between strobes
+   * - ``pcs_tx_req_o``
+     - out
+     - 1
+     - one-cycle pulse in slot cycle 1 of every CONVERGE and DATA slot, the PCS
+       symbol is taken in that cycle
+   * - ``pcs_tx_symbol_i``
+     - in
+     - 2
+     - signed PAM3 symbol from the PCS, held by the PCS until taken
+   * - ``pcs_rx_valid_o``
+     - out
+     - 1
+     - one-cycle pulse, a decision is on ``pcs_rx_symbol_o``
+   * - ``pcs_rx_symbol_o``
+     - out
+     - 2
+     - signed PAM3 decision, held between pulses
+   * - ``pi_step_o``
+     - out
+     - 1
+     - one-cycle pulse in slot cycle 2, one phase interpolator step
+   * - ``pi_dir_o``
+     - out
+     - 1
+     - direction of the step: 0 moves the sampling instant 1/64 symbol later,
+       1 moves it earlier
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB3 control
+   * - ``paddr_i``
+     - in
+     - 8
+     - byte address, bits 1 and 0 are ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - write data
+   * - ``prdata_o``
+     - out
+     - 32
+     - read data, zero outside a completing read
+   * - ``pready_o``
+     - out
+     - 1
+     - transfer completes in this cycle
+   * - ``pslverr_o``
+     - out
+     - 1
+     - error response, only with ``pready_o``
+   * - ``irq_o``
+     - out
+     - 1
+     - active-high level, the OR of the enabled interrupt status bits
+
+The PCS code 2'b10 is not a PAM3 symbol. It is sent as 0 and sets the
+``TX_CODE`` interrupt status bit.
+
+Symbol slots
+------------
+
+The ADC strobe sets the pace. Strobes alternate between phase 0 and phase 1, and a
+phase-0 strobe followed by a phase-1 strobe is a pair. Pairs are numbered in the
+order they arrive. Slot *n* runs from the cycle after the phase-1 strobe of pair
+*n* - 1 up to and including the cycle of the phase-1 strobe of pair *n*, so both
+samples of pair *n* arrive inside slot *n*. The first cycle of a slot is slot
+cycle 0.
+
+.. list-table:: Fixed events inside a slot
+   :header-rows: 1
+
+   * - slot cycle
+     - event
+   * - 0
+     - the phase of the slot takes effect, the echo filter pass starts
+   * - 1
+     - ``pcs_tx_req_o`` in CONVERGE and DATA
+   * - 2
+     - ``dac_strobe_o`` with the slot's TX symbol, ``pi_step_o`` if a step is due
+   * - 0 to 7
+     - the eight cycles of every echo canceller pass
+   * - 8 and 9
+     - EC LMS update cycles, where the slot still runs
+
+The TX symbol launched in slot *n* is called x[n]. A slot is nominally 10 cycles.
+In slave mode, phase steps and the ppm offset make it 9 or 11 now and then. The
+allowed spacing is a gap of 4 to 6 cycles between consecutive strobes and 9 to 11
+cycles between consecutive phase-1 strobes. A slot of 9 cycles has one update
+cycle, a slot of 10 or 11 has two, and slot cycle 10 is idle.
+
+Pairing starts at reset and again at every entry to QUIET, where the next strobe is
+phase 0. Because QUIET is entered at a slot boundary when strobes run, this only
+matters after the strobes have stopped.
+
+Strobe checks run in every phase except IDLE and FAIL. The first strobe seen after
+entering a checked phase from IDLE or FAIL arms the gap check, and the first
+phase-1 strobe arms the pair check. A gap outside 4 to 6 or a pair outside 9 to 11
+sets ``STROBE_ERR`` and is a spacing violation (see the phase machine). If no
+strobe arrives in 32 consecutive cycles of a checked phase, the phase becomes FAIL
+with cause ``STROBE_LOSS`` in the next cycle.
+
+Phase of a pair
+~~~~~~~~~~~~~~~
+
+The phase machine changes phase only at slot cycle 0, except for strobe loss and
+for START or STOP while no slot starts (below). Every pair belongs to the phase of
+its slot, and all per-pair processing follows that phase, even the parts that
+finish in a later slot. A result that completes with pair *n* can change the phase
+at the start of slot *n* + 2 at the earliest (energy blocks), and a result of
+symbol *m* of the equalizer at the start of slot *m* + 3 (slicer, MSE, activity).
+These latencies are exact, so the reference model reproduces every phase change
+to the slot.
+
+Transmit path
+-------------
+
+.. list-table:: TX symbol by phase
+   :header-rows: 1
+
+   * - phase
+     - x[n]
+   * - IDLE, QUIET, BACKOFF, FAIL
+     - 0
+   * - PROBE, CORRELATE, LOAD
+     - PN15
+   * - CONVERGE, DATA
+     - the PCS symbol taken in slot cycle 1
+
+The PN15 generator is a 15-bit register s. At the first slot of PROBE it is loaded
+from ``HEK_PN_SEED``. In every PROBE, CORRELATE and LOAD slot the feedback bit is
+f = (s[14] xor s[13]) or (s == 0), the symbol is +1 for f = 1 and -1 for f = 0, and
+s becomes {s[13:0], f}. The all-zero state therefore cannot persist. Slots are
+counted from the first PROBE slot, which is slot 0 of the attempt and sends x[0].
+PROBE lasts 96 slots (the lead-in x[0] to x[95]), CORRELATE the 32,767 slots of
+one period (x[96] to x[32862]), and the PN sequence continues through LOAD. Since
+the sequence repeats every 32,767 symbols, x[m] = x[m + 32767] for m in 0 to 95.
+
+Every PCS symbol taken is sent exactly once, in the slot that took it. No symbol
+is taken outside CONVERGE and DATA.
+
+Receive front end
+-----------------
+
+Each strobe's sample y[n][p] (pair n, phase p) is captured. A sample at -2048 or
+2047 is a clip. The residual at the echo subtraction point is, in units of
+1/256 ADC LSB (Q.8),
+
+    res[n][p] = sat22(256*y[n][p] - dc - est[n][p])
+
+where dc is the DC offset register (20-bit signed Q11.8) and est[n][p] is the echo
+estimate (below), which is zero in every slot that is not a filter slot.
+``satN`` saturates to an N-bit two's complement value. All shifts ``>>>`` are
+arithmetic, so they round towards minus infinity.
+
+DC loop
+~~~~~~~
+
+After the residual of a sample is formed, dc is updated from that same residual:
+
+.. list-table:: DC loop by phase of the pair
+   :header-rows: 1
+
+   * - phase
+     - update
+   * - QUIET
+     - dc = sat20(dc + (res >>> 6))
+   * - CONVERGE, DATA
+     - dc = sat20(dc + (res >>> DC_SHIFT))
+   * - all others
+     - hold
+
+At the load pass (below) dc is set to the period estimate ``dc_seed``. dc resets to 0.
+
+AGC
+~~~
+
+The AGC code a is six bits, a = {s, m} with shift s = a[5:3] and mantissa
+m = a[2:0], for a gain of (8 + m)/8 * 2^s. The equalizer input is
+
+    r[n][p] = sat12((res[n][p] * (8 + m) * 2^s) >>> 11)
+
+The code is loaded from ``AGC_INIT`` at the first CONVERGE slot. From that slot on,
+the samples of CONVERGE and DATA pairs form blocks of 64 pairs (128 samples). For
+each of the first ``AGC_BLOCKS`` blocks, the sum of abs(r) over the block is taken
+and its mean M = sum >>> 7 is compared with ``AGC_TARGET`` (T). If M > T + (T >>> 3)
+the code is decremented (not below 0), if M < T - (T >>> 3) it is incremented (not
+above 63). The new code applies from the first sample of the next block. After
+the last AGC block the code holds. abs(-2048) is 2048.
+
+Energy blocks
+~~~~~~~~~~~~~
+
+For the phase machine the front end measures energy in blocks of 64 pairs. For
+each sample e = sat12(res >>> 8) and the block value is the sum of e*e over the 128
+samples, shifted right by 7 (the mean square in LSB^2, at most 2^22). Block
+counting restarts with the pair of the slot in which the phase machine restarts it
+(the first slot of QUIET and the first measuring slot of the residual check).
+
+Echo canceller
+--------------
+
+Tap k (0 to 191) has phase p = k mod 2 and symbol lag j = k div 2. With the
+converter latency L (``CONV_LATENCY``, 0 to 7), the estimate for pair n is
+
+    est[n][p] = sum over j = 0..95 of c[2j+p] * x[n - 1 - L - j]
+
+where c[k] is bits 27 to 8 of tap k's 28-bit word, a signed Q11.8 value in ADC
+LSB. The sum is exact (27 bits). Tap 0 therefore covers the sample taken L + 1
+slots after the launch slot of its symbol. The channel places its echo so that the
+hybrid peak falls in the first taps at the default L = 1.
+
+Each word is Q11.16: bits 27 to 8 are the filter's coefficient and bits 7 to 0
+exist so that small LMS steps accumulate. During CORRELATE the same word holds a
+27-bit signed correlation sum. Lane l (0 to 23) holds taps 8l to 8l + 7.
+
+Word order and the head index
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All lanes rotate together, so in every cycle each lane presents the word with the
+same index w at its head, which is tap 8l + w. At slot cycle 0 the head index is h
+(three bits). It is reset to 0 at the first PROBE slot. Every pass rotates eight
+times and leaves h unchanged. Update cycle u (0 or 1) of a slot presents word
+(h + u) mod 8 and then advances, so a slot with k update cycles leaves h + k. Slots
+without LMS have no update cycles.
+
+Correlation and load
+~~~~~~~~~~~~~~~~~~~~
+
+The correlation window is the 32,767 pairs n = L + 97 to L + 32863, counted from
+slot 0 of the attempt. For every pair in the window the whole lag span falls on the
+lead-in and the period, so the correlation is cyclic at every lag. The pass for
+pair n runs in slot n + 1. For the first pair of the window
+
+    word[k] = y[n][p] * x[n - 1 - L - j]
+
+and for the others word[k] = sat28(word[k] + y[n][p] * x[n - 1 - L - j]), with
+raw ADC samples. At the end of the window word[k] holds R[k]. During the window the
+per-phase sums S_p of y[n][p] (27-bit) and the number of clipped samples (16-bit,
+saturating) are taken.
+
+The slot after the last correlation pass (slot L + 32865) is the sum pass, which
+gives for each phase T_p = sum over j of (word[2j+p] >>> 8). Then
+
+    D_p = 32672*S_p - 256*T_p
+    Q_p = (D_p * 32865 + 2^29) >>> 30
+    C_p = S_p - Q_p
+
+Q_p is 32,768 times the period's DC estimate d. (D_p/32671 in units of 1/32768
+LSB, the constant 32,865 being 2^30/32,671 rounded.) The next slot (L + 32866) is
+the load pass, which writes word[k] = sat28(2*(word[k] + C_p)) for every tap and
+sets the DC register to
+
+    dc_seed = sat20((Q_0 + Q_1 + 128) >>> 8)
+
+The coefficients are loaded at the end of slot L + 32866, which is 32,867 + L
+slots after probe start.
+
+TDR scan
+~~~~~~~~
+
+The next 24 slots (L + 32867 to L + 32890) read lane l = 0 to 23, one lane per slot
+in head order. Each word's tap k and its value a = c[k] is a candidate when
+k >= ``TDR_START``. A candidate replaces the best when abs(a) > abs(best), or when
+abs(a) = abs(best) and k is lower. At the end of the scan ``HEK_TDR`` holds the
+best tap's k as LAG and its value as AMPLITUDE and ``TDR_DONE`` is set. With no
+candidate LAG reads 255 and AMPLITUDE 0. ``HEK_TDR`` resets to LAG 255 and
+AMPLITUDE 0 and keeps its value until the next scan ends.
+
+Filter and LMS
+~~~~~~~~~~~~~~
+
+A filter slot is a slot from L + 32891 of the attempt on while the phase is LOAD,
+CONVERGE or DATA. In every other slot est is zero. Slot s runs LMS when s and s - 1
+are both filter slots and ``EC_FREEZE`` is clear. The error is the residual of pair
+s - 1, scaled by the gear g of that pair:
+
+    g_p = sat28((res[s-1][p] * 256) >>> shift(g))
+
+and update cycle u changes every lane's head word, tap k = 8l + w with
+w = (h + u) mod 8:
+
+    word[k] = sat28(word[k] + x[s - 2 - L - j] * g_p)
+
+A 10-cycle slot updates 48 coefficients and four such slots refresh all 192. The
+updates of a slot happen after its pass, so est[s] uses the words before them.
+
+Gears
+~~~~~
+
+The EC, FFE and DFE each have three gears in a register, each eight bits
+{DUR[3:0], SHIFT[3:0]}. For a pair or symbol m of CONVERGE or DATA, with m_c the
+first CONVERGE slot, gear 0 applies while m - m_c < 2^DUR0, then gear 1 while
+m - m_c < 2^DUR0 + 2^DUR1, then gear 2 for good. Every LMS update uses the gear of
+the pair whose error drives it. Pairs of LOAD use the residual check shift
+``CHECK_SHIFT`` for the EC.
+
+Equalizer and slicer
+--------------------
+
+The equalizer runs on the pairs of CONVERGE and DATA. At the first CONVERGE slot
+m_c the FFE taps become a unit main tap (f[``FFE_MAIN``] = 2^18, all others 0), the
+DFE taps and the decision history become 0, the FFE sample history becomes 0, the
+MSE becomes 2^20 - 1 and the activity window and hold counters restart. Symbols are
+numbered like pairs, and r[n][p], d[n] and err[n] are taken as 0 for n < m_c.
+
+FFE
+~~~
+
+The sixteen FFE words f[i] are Q1.18 (20 bits). The product uses bits 19 to 6
+(Q1.12). Tap i multiplies u[m][i] = r[m - (i div 2)][1 - (i mod 2)], so even taps
+take phase-1 samples and odd taps phase-0 samples.
+
+    z[m] = sat14((sum over i of f[i][19:6] * u[m][i]) >>> 12)
+
+The taps used for z[m] include the updates driven by err[k] for k <= m - 3. The
+update driven by err[k] (unless ``FFE_FREEZE``) is
+
+    f[i] = sat20(f[i] - sgn(err[k]) * (u[k][i] >>> shift))
+
+DFE, slicer and MSE
+~~~~~~~~~~~~~~~~~~~
+
+The 48 DFE words b[1] to b[48] are 16-bit signed, in r units with 4 fraction bits.
+
+    q[m] = sat20(16*z[m] - sum over i = 1..48 of b[i]*d[m-i])
+    d[m] = +1 if q[m] > 4096, -1 if q[m] < -4096, else 0
+    err[m] = sat20(q[m] - 8192*d[m])
+
+The slicer level A is 512 r units (8192 in q units). The taps used for q[m] include
+the updates driven by err[k] for k <= m - 3. The update driven by err[k] (unless
+``DFE_FREEZE``) is
+
+    b[i] = sat16(b[i] + sgn(err[k]) * d[k - i] * (256 >>> shift))
+
+The MSE estimate is 20-bit unsigned in r^2 units. With e = sat11(err[m] >>> 4) it
+becomes mse = clamp(mse + ((e*e - mse) >>> 6), 0, 2^20 - 1) after each symbol.
+Activity counts the nonzero decisions in consecutive windows of 256 symbols from
+m_c. A window is active when its count is at least ``ACT_MIN``. Before the first
+window ends, the line counts as inactive.
+
+Decisions reach the PCS only in DATA. d[m] is presented with a ``pcs_rx_valid_o``
+pulse when pair m belongs to DATA and the phase is still DATA when the decision is
+made (slot m + 2). The decision is made in slot m + 2, so a retrain or link loss at
+a slot boundary cuts the stream cleanly, with no decision repeated or torn.
+
+Timing recovery
+---------------
+
+In master mode (``ROLE`` = 0) and with ``TIMING_FREEZE`` set the loop is frozen.
+A write of ``HEK_STEP`` requests one manual step, which is issued in slot cycle 2
+of the next slot. A request written while one is pending replaces it. At most one
+step is issued per slot. The slave-mode loop is described in the known issues as
+not yet built. Until it is, the phase is fixed apart from manual steps.
+
+Phase machine
+-------------
+
+.. list-table:: Phases
+   :header-rows: 1
+
+   * - phase
+     - code
+     - TX
+     - leaves
+   * - IDLE
+     - 0
+     - 0
+     - QUIET on START
+   * - QUIET
+     - 1
+     - 0
+     - PROBE after ``QUIET_BLOCKS`` consecutive quiet blocks. Failed attempt
+       (``BUSY``) after ``QUIET_TIMEOUT`` * 1024 slots
+   * - PROBE
+     - 2
+     - PN
+     - CORRELATE after 96 slots
+   * - CORRELATE
+     - 3
+     - PN
+     - LOAD after 32,767 slots
+   * - LOAD
+     - 4
+     - PN
+     - CONVERGE when the residual check passes. Failed attempt on clip or residual
+   * - CONVERGE
+     - 5
+     - PCS
+     - DATA after the hold window. Failed attempt (``TIMEOUT``) after
+       ``CONV_TIMEOUT`` * 1024 slots
+   * - DATA
+     - 6
+     - PCS
+     - IDLE on link loss or spacing violation, QUIET on START, IDLE on STOP
+   * - BACKOFF
+     - 7
+     - 0
+     - QUIET when the wait ends
+   * - FAIL
+     - 8
+     - 0
+     - QUIET on START, IDLE on STOP
+
+QUIET
+~~~~~
+
+A block is quiet when its energy is at most ``QUIET_THR``. A loud block resets the
+count of consecutive quiet blocks. The decision on a block ending with pair n takes
+effect at slot n + 2.
+
+LOAD and the residual check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+LOAD begins after the last period symbol, at slot 32,863. The correlation window
+still runs for L + 1 slots, then come the sum pass, the load pass and the TDR scan.
+At slot L + 32891 (the first filter slot) the clip count is compared with
+``CLIP_LIMIT``. If it is higher, the attempt fails with cause ``CLIP``. Otherwise the
+EC filters and adapts with ``CHECK_SHIFT`` for 2^``SETTLE_EXP`` slots. At the next
+slot the energy blocks restart, and 16 blocks are measured. A block with energy
+above ``RESID_THR`` fails the attempt with cause ``RESIDUAL`` at slot n + 2 (n being
+its last pair). When all 16 pass, CONVERGE begins at slot n + 2 of the last block.
+
+CONVERGE and DATA
+~~~~~~~~~~~~~~~~~
+
+For each symbol m of a CONVERGE pair, the symbol is good when mse (after m) is below
+``DATA_THR`` and the latest completed activity window was active. A hold counter
+counts consecutive good symbols and restarts at 0 on a bad one. When it reaches
+2^``HOLD_EXP``, DATA begins at slot m + 3.
+
+In DATA, a symbol with mse above ``LOSS_THR``, or an activity window that ends
+inactive, is link loss. The phase becomes IDLE at slot m + 3 with cause
+``LINK_LOSS`` and ``LINK_DOWN`` set. A spacing violation in DATA also ends in IDLE,
+with cause ``SPACING``.
+
+Failed attempts, BACKOFF and FAIL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A failed attempt latches its cause and sets ``ATTEMPT_FAILED``. With retries left,
+the count is decremented and BACKOFF begins at the same slot boundary. Otherwise
+FAIL begins and ``FAILED`` is set. A spacing violation in QUIET, PROBE, CORRELATE,
+LOAD or CONVERGE is a failed attempt with cause ``SPACING`` at the next slot start.
+In BACKOFF it only sets ``STROBE_ERR``.
+
+The backoff LFSR is 16 bits, b = {b[14:0], b[15] xor b[14] xor b[12] xor b[3]},
+with a 1 forced into the feedback when b is 0. It advances at every slot start in
+every phase and is loaded with ``SEED`` at reset and on every write of
+``HEK_BACKOFF``. BACKOFF lasts (b[WIDTH-1:0] * ``UNIT``) + 1 slots, with b taken at
+the slot where BACKOFF begins (before that slot's advance). WIDTH 0 gives one slot.
+
+START, STOP and retrain
+~~~~~~~~~~~~~~~~~~~~~~~
+
+START reloads the retry count from ``RETRIES`` and clears the cause. START in any
+phase enters QUIET, STOP enters IDLE, and STOP wins when both are written together.
+A START or STOP takes effect at the next slot start, or 12 cycles after the write
+when no slot starts before that. A START from DATA is a retrain: decisions stop at
+that boundary and QUIET begins. The phase machine's timers count slots, so a phase
+that waits on slots ends only through strobe loss, START or STOP when strobes stop.
+
+Fail causes
+~~~~~~~~~~~
+
+.. list-table:: Cause codes in ``HEK_STATUS``
+   :header-rows: 1
+
+   * - code
+     - cause
+   * - 0
+     - NONE
+   * - 1
+     - BUSY (no quiet window before the QUIET timeout)
+   * - 2
+     - RESIDUAL
+   * - 3
+     - CLIP
+   * - 4
+     - TIMEOUT (CONVERGE)
+   * - 5
+     - STROBE_LOSS
+   * - 6
+     - SPACING
+   * - 7
+     - LINK_LOSS
+
+Registers
+---------
+
+APB3 with 32-bit data. Every transfer has one wait state: ``pready_o`` is low in the
+first access cycle and high in the second. An unmapped address, a write to a
+read-only register, or an access phase that arrives without a setup phase (an
+access that straddled a reset) completes with ``pslverr_o`` and has no side effect.
+The last case completes in its first access cycle. Reads of write-only fields
+return 0. Unused bits read 0 and ignore writes.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields (reset value)
+   * - 0x00
+     - ``HEK_ID``
+     - RO
+     - 0x4845_4B01
+   * - 0x04
+     - ``HEK_CTRL``
+     - RW
+     - [0] ROLE (0 master, 1 slave) (0), [1] EC_FREEZE (0), [2] FFE_FREEZE (0),
+       [3] DFE_FREEZE (0), [4] TIMING_FREEZE (0), [10:8] CONV_LATENCY (1),
+       [15:12] FFE_MAIN (2)
+   * - 0x08
+     - ``HEK_TRAIN``
+     - RW
+     - [0] START (W, reads 0), [1] STOP (W, reads 0), [5:4] RETRIES (3)
+   * - 0x0C
+     - ``HEK_STATUS``
+     - RO
+     - [3:0] PHASE, [5:4] RETRIES_LEFT, [10:8] CAUSE, [16] LINK (phase is DATA)
+   * - 0x10
+     - ``HEK_IRQ_STATUS``
+     - W1C
+     - [0] LINK_UP, [1] LINK_DOWN, [2] ATTEMPT_FAILED, [3] FAILED, [4] TDR_DONE,
+       [5] TX_CODE, [6] STROBE_ERR, [7] COEF_READY (all 0)
+   * - 0x14
+     - ``HEK_IRQ_ENABLE``
+     - RW
+     - [7:0] one enable per status bit (0)
+   * - 0x18
+     - ``HEK_TDR``
+     - RO
+     - [7:0] LAG (255), [31:12] AMPLITUDE (0)
+   * - 0x1C
+     - ``HEK_TDR_START``
+     - RW
+     - [7:0] TDR_START (8)
+   * - 0x20
+     - ``HEK_QUIET``
+     - RW
+     - [15:0] QUIET_THR (16), [23:16] QUIET_BLOCKS (8), [31:24] QUIET_TIMEOUT (64)
+   * - 0x24
+     - ``HEK_RESID``
+     - RW
+     - [15:0] RESID_THR (64), [19:16] SETTLE_EXP (10), [23:20] CHECK_SHIFT (7)
+   * - 0x28
+     - ``HEK_CLIP``
+     - RW
+     - [15:0] CLIP_LIMIT (16)
+   * - 0x2C
+     - ``HEK_CONVERGE``
+     - RW
+     - [7:0] CONV_TIMEOUT (48), [11:8] HOLD_EXP (10), [23:16] ACT_MIN (64)
+   * - 0x30
+     - ``HEK_MSE_THR``
+     - RW
+     - [15:0] DATA_THR (4096), [31:16] LOSS_THR (16384)
+   * - 0x34
+     - ``HEK_BACKOFF``
+     - RW
+     - [15:0] SEED (0xACE1), [18:16] WIDTH (4), [31:24] UNIT (64)
+   * - 0x38
+     - ``HEK_EC_GEAR``
+     - RW
+     - [7:0] gear 0 (0xA9), [15:8] gear 1 (0xCB), [23:16] gear 2 (0x0D)
+   * - 0x3C
+     - ``HEK_FFE_GEAR``
+     - RW
+     - [7:0] gear 0 (0xA6), [15:8] gear 1 (0xC8), [23:16] gear 2 (0x0A)
+   * - 0x40
+     - ``HEK_DFE_GEAR``
+     - RW
+     - [7:0] gear 0 (0xA2), [15:8] gear 1 (0xC4), [23:16] gear 2 (0x06)
+   * - 0x44
+     - ``HEK_TIMING``
+     - RW
+     - [3:0] KP_SHIFT (6), [11:8] KI_SHIFT (14)
+   * - 0x48
+     - ``HEK_STEP``
+     - WO
+     - [0] REQUEST, [1] DIR (0 later, 1 earlier)
+   * - 0x4C
+     - ``HEK_AGC``
+     - RW
+     - [5:0] AGC_INIT (16), [15:8] AGC_BLOCKS (64), [25:16] AGC_TARGET (300)
+   * - 0x50
+     - ``HEK_AGC_DC``
+     - RO
+     - [5:0] AGC code, [31:12] dc
+   * - 0x54
+     - ``HEK_MSE``
+     - RO
+     - [19:0] mse
+   * - 0x58
+     - ``HEK_PN_SEED``
+     - RW
+     - [14:0] PN_SEED (0x7FFF)
+   * - 0x5C
+     - ``HEK_COEF_SEL``
+     - RW
+     - [7:0] INDEX (0), [9:8] BANK (0 EC, 1 FFE, 2 DFE) (0)
+   * - 0x60
+     - ``HEK_COEF_DATA``
+     - RO
+     - [19:0] DATA, [31] VALID
+   * - 0x64
+     - ``HEK_DC_CFG``
+     - RW
+     - [3:0] DC_SHIFT (12)
+
+Every configuration field is live: it applies from the cycle after the write, with
+three exceptions. ``CONV_LATENCY``, ``PN_SEED`` and ``ROLE`` are sampled when QUIET is
+entered and hold for the attempt, because changing them mid-attempt would
+misalign the taps. The gear fields are read per update, so a gear change applies
+to the next update.
+
+Collisions on one register
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - an event and a W1C clear of the same status bit in one cycle
+     - the bit stays set
+   * - START and STOP in one write
+     - STOP
+   * - START or STOP written while an earlier one is pending
+     - the later write replaces the pending one
+   * - ``HEK_STEP`` written while a step is pending
+     - the later request replaces the pending one
+   * - ``HEK_BACKOFF`` written in the cycle the LFSR advances
+     - the seed is loaded, the advance is lost
+   * - ``HEK_COEF_SEL`` written while a capture is pending
+     - VALID clears, the new index is captured, the old one is dropped
+   * - a read of ``HEK_COEF_DATA`` in the cycle its capture lands
+     - returns the old value with VALID clear, the next read sees the new one
+
+Coefficient readback
+~~~~~~~~~~~~~~~~~~~~
+
+Firmware writes ``HEK_COEF_SEL`` and polls ``HEK_COEF_DATA`` until VALID is set. A
+write clears VALID. FFE words return f[INDEX][19:0] (INDEX 0 to 15), DFE words
+b[INDEX+1] sign-extended to 20 bits (INDEX 0 to 47), and EC words bits 27 to 8 of
+tap INDEX (0 to 191). The value is the one the word held at the time of capture,
+before any update written in the same cycle. An index beyond the bank's size is
+never captured. ``COEF_READY`` is set when VALID rises.
+
+An FFE or DFE word is captured within two slots when the equalizer runs, and
+within 16 cycles when it does not. The EC capture bound is not yet built (see
+the known issues).
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is the OR of ``HEK_IRQ_STATUS`` and ``HEK_IRQ_ENABLE``, bit by bit. LINK_UP
+is set on entering DATA, LINK_DOWN on link loss or a spacing violation in DATA,
+ATTEMPT_FAILED on every failed attempt, FAILED on entering FAIL (strobe loss
+included), TDR_DONE at the end of a TDR scan, TX_CODE when the PCS code 2'b10 is
+taken, STROBE_ERR on every spacing violation, and COEF_READY when a readback
+completes.
+
+Testbench probe points
+----------------------
+
+The testbench may read these signals of ``hek_top`` by hierarchical reference. They
+carry the named values of this document and exist in the RTL for that reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - meaning
+   * - ``phase``
+     - ``hek_phase_e``
+     - current phase
+   * - ``residual``
+     - ``hek_resid_t``
+     - res[n][p] with a valid pulse, in sample order
+   * - ``eq_in``
+     - ``hek_rsample_t``
+     - r[n][p] of CONVERGE and DATA pairs with a valid pulse
+   * - ``ffe_out``
+     - ``hek_ffe_out_t``
+     - z[m] with a valid pulse
+   * - ``slicer``
+     - ``hek_slicer_t``
+     - q[m], d[m] and err[m] with a valid pulse
+   * - ``ec_loaded``
+     - ``logic``
+     - one-cycle pulse at the end of the load pass

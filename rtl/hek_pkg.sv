@@ -1,0 +1,369 @@
+// Shared widths, types and register map of Helike-EC
+package hek_pkg;
+
+  // sizes
+  localparam int unsigned AdcWidth = 12;
+  localparam int unsigned WordWidth = 28;
+  localparam int unsigned CoefWidth = 20;
+  localparam int unsigned NumLanes = 24;
+  localparam int unsigned BankDepth = 8;
+  localparam int unsigned NumEcTaps = NumLanes * BankDepth;
+  localparam int unsigned EcSpan = NumEcTaps / 2;
+  localparam int unsigned EstWidth = 28;
+  localparam int unsigned ResidWidth = 22;
+  localparam int unsigned DcWidth = 20;
+  localparam int unsigned EqWidth = 12;
+  localparam int unsigned NumFfeTaps = 16;
+  localparam int unsigned FfeWordWidth = 20;
+  localparam int unsigned FfeCoefWidth = 14;
+  localparam int unsigned FfeOutWidth = 14;
+  localparam int unsigned NumDfeTaps = 48;
+  localparam int unsigned DfeWordWidth = 16;
+  localparam int unsigned SlicerWidth = 20;
+  localparam int unsigned MseWidth = 20;
+  localparam int unsigned EnergyWidth = 23;
+  localparam int unsigned SlotIndexWidth = 16;
+  localparam int unsigned LatencyWidth = 3;
+  localparam int unsigned AgcCodeWidth = 6;
+
+  // startup schedule, in slots from the first PROBE slot
+  localparam int unsigned LeadInSlots = 96;
+  localparam int unsigned PnPeriod = 32767;
+  localparam int unsigned CorrFirstPair = 97;
+  localparam int unsigned SumPassSlot = 32865;
+  localparam int unsigned LoadPassSlot = 32866;
+  localparam int unsigned TdrFirstSlot = 32867;
+  localparam int unsigned FilterFirstSlot = 32891;
+  localparam int unsigned DcNumerator = 32672;
+  localparam int unsigned DcReciprocal = 32865;
+  localparam int unsigned DcRecipShift = 30;
+
+  // slicer and slot timing
+  localparam int signed SlicerLevel = 8192;
+  localparam int signed SlicerThreshold = 4096;
+  localparam int unsigned StrobeGapMin = 4;
+  localparam int unsigned StrobeGapMax = 6;
+  localparam int unsigned PairGapMin = 9;
+  localparam int unsigned PairGapMax = 11;
+  localparam int unsigned StrobeLossCycles = 32;
+  localparam int unsigned CmdWaitCycles = 12;
+  localparam int unsigned PassCycles = 8;
+  localparam int unsigned TxReqCycle = 1;
+  localparam int unsigned DacCycle = 2;
+  localparam int unsigned EnergyBlockPairs = 64;
+  localparam int unsigned ActivityWindow = 256;
+  localparam int unsigned ResidBlocks = 16;
+
+  typedef logic signed [1:0] hek_sym_t;
+
+  typedef enum logic [3:0] {
+    PhIdle = 4'd0,
+    PhQuiet = 4'd1,
+    PhProbe = 4'd2,
+    PhCorrelate = 4'd3,
+    PhLoad = 4'd4,
+    PhConverge = 4'd5,
+    PhData = 4'd6,
+    PhBackoff = 4'd7,
+    PhFail = 4'd8
+  } hek_phase_e;
+
+  typedef enum logic [2:0] {
+    CauseNone = 3'd0,
+    CauseBusy = 3'd1,
+    CauseResidual = 3'd2,
+    CauseClip = 3'd3,
+    CauseTimeout = 3'd4,
+    CauseStrobeLoss = 3'd5,
+    CauseSpacing = 3'd6,
+    CauseLinkLoss = 3'd7
+  } hek_cause_e;
+
+  typedef enum logic [1:0] {
+    BankEc = 2'd0,
+    BankFfe = 2'd1,
+    BankDfe = 2'd2,
+    BankNone = 2'd3
+  } hek_bank_e;
+
+  // slot timing, from hek_probe to every unit
+  typedef struct packed {
+    logic strobe;
+    logic phase;
+    logic slot_start;
+    logic [3:0] slot_cycle;
+  } hek_slot_t;
+
+  // attempt control, from hek_probe; fields are stable from slot cycle 0
+  typedef struct packed {
+    hek_phase_e phase;
+    logic attempt_start;
+    logic converge_start;
+    logic energy_restart;
+    logic [SlotIndexWidth-1:0] slot_index;
+    logic [LatencyWidth-1:0] conv_latency;
+    logic role;
+  } hek_ctl_t;
+
+  // raw ADC sample with the phase of its pair's slot
+  typedef struct packed {
+    logic valid;
+    logic phase;
+    logic clip;
+    hek_phase_e pair_phase;
+    logic signed [AdcWidth-1:0] data;
+  } hek_sample_t;
+
+  // per-phase echo estimate from hek_lanes
+  typedef struct packed {
+    logic valid;
+    logic phase;
+    logic signed [EstWidth-1:0] value;
+  } hek_echo_t;
+
+  // residual at the subtraction point, Q.8 ADC LSB
+  typedef struct packed {
+    logic valid;
+    logic phase;
+    hek_phase_e pair_phase;
+    logic signed [ResidWidth-1:0] value;
+  } hek_resid_t;
+
+  // AGC output to the FFE, CONVERGE and DATA pairs only; data marks a DATA pair
+  typedef struct packed {
+    logic valid;
+    logic phase;
+    logic data;
+    logic signed [EqWidth-1:0] value;
+  } hek_rsample_t;
+
+  // TX symbol of the slot, valid in slot cycle 2
+  typedef struct packed {
+    logic valid;
+    hek_sym_t symbol;
+  } hek_tx_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [EnergyWidth-1:0] value;
+  } hek_energy_t;
+
+  typedef struct packed {
+    logic valid;
+    logic signed [DcWidth-1:0] value;
+  } hek_dc_seed_t;
+
+  typedef struct packed {
+    logic valid;
+    logic data;
+    logic signed [FfeOutWidth-1:0] value;
+  } hek_ffe_out_t;
+
+  typedef struct packed {
+    logic valid;
+    logic data;
+    logic signed [SlicerWidth-1:0] q;
+    hek_sym_t d;
+    logic signed [SlicerWidth-1:0] err;
+  } hek_slicer_t;
+
+  // per-symbol equalizer status, from hek_dfe to hek_probe
+  typedef struct packed {
+    logic valid;
+    logic data;
+    logic good;
+    logic loss;
+  } hek_eq_status_t;
+
+  typedef struct packed {
+    logic valid;
+    logic dir;
+  } hek_step_t;
+
+  // EC status, from hek_ecctl to hek_probe and hek_regs
+  typedef struct packed {
+    logic clip_over;
+    logic loaded;
+    logic tdr_done;
+    logic [7:0] tdr_lag;
+    logic signed [CoefWidth-1:0] tdr_amplitude;
+  } hek_ec_status_t;
+
+  typedef struct packed {
+    logic [3:0] dur;
+    logic [3:0] shift;
+  } hek_gear_t;
+
+  typedef struct packed {
+    hek_gear_t g2;
+    hek_gear_t g1;
+    hek_gear_t g0;
+  } hek_gears_t;
+
+  // coefficient readback
+  typedef struct packed {
+    logic start;
+    hek_bank_e bank;
+    logic [7:0] index;
+  } hek_coef_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic signed [CoefWidth-1:0] data;
+  } hek_coef_rsp_t;
+
+  // configuration, from hek_regs
+  typedef struct packed {
+    logic role;
+    logic ec_freeze;
+    logic ffe_freeze;
+    logic dfe_freeze;
+    logic timing_freeze;
+    logic [LatencyWidth-1:0] conv_latency;
+    logic [3:0] ffe_main;
+    logic [1:0] retries;
+    logic [7:0] tdr_start;
+    logic [15:0] quiet_thr;
+    logic [7:0] quiet_blocks;
+    logic [7:0] quiet_timeout;
+    logic [15:0] resid_thr;
+    logic [3:0] settle_exp;
+    logic [3:0] check_shift;
+    logic [15:0] clip_limit;
+    logic [7:0] conv_timeout;
+    logic [3:0] hold_exp;
+    logic [7:0] act_min;
+    logic [15:0] data_thr;
+    logic [15:0] loss_thr;
+    logic [15:0] backoff_seed;
+    logic [2:0] backoff_width;
+    logic [7:0] backoff_unit;
+    hek_gears_t ec_gears;
+    hek_gears_t ffe_gears;
+    hek_gears_t dfe_gears;
+    logic [3:0] kp_shift;
+    logic [3:0] ki_shift;
+    logic [AgcCodeWidth-1:0] agc_init;
+    logic [7:0] agc_blocks;
+    logic [9:0] agc_target;
+    logic [14:0] pn_seed;
+    logic [3:0] dc_shift;
+  } hek_cfg_t;
+
+  // one-cycle commands from hek_regs
+  typedef struct packed {
+    logic start;
+    logic stop;
+    logic seed_load;
+    logic step;
+    logic step_dir;
+  } hek_cmd_t;
+
+  // status bits and events gathered for hek_regs
+  typedef struct packed {
+    hek_phase_e phase;
+    logic [1:0] retries_left;
+    hek_cause_e cause;
+  } hek_train_status_t;
+
+  typedef struct packed {
+    logic coef_ready;
+    logic strobe_err;
+    logic tx_code;
+    logic tdr_done;
+    logic failed;
+    logic attempt_failed;
+    logic link_down;
+    logic link_up;
+  } hek_irq_t;
+
+  // register map, byte offsets
+  localparam logic [7:0] RegId = 8'h00;
+  localparam logic [7:0] RegCtrl = 8'h04;
+  localparam logic [7:0] RegTrain = 8'h08;
+  localparam logic [7:0] RegStatus = 8'h0C;
+  localparam logic [7:0] RegIrqStatus = 8'h10;
+  localparam logic [7:0] RegIrqEnable = 8'h14;
+  localparam logic [7:0] RegTdr = 8'h18;
+  localparam logic [7:0] RegTdrStart = 8'h1C;
+  localparam logic [7:0] RegQuiet = 8'h20;
+  localparam logic [7:0] RegResid = 8'h24;
+  localparam logic [7:0] RegClip = 8'h28;
+  localparam logic [7:0] RegConverge = 8'h2C;
+  localparam logic [7:0] RegMseThr = 8'h30;
+  localparam logic [7:0] RegBackoff = 8'h34;
+  localparam logic [7:0] RegEcGear = 8'h38;
+  localparam logic [7:0] RegFfeGear = 8'h3C;
+  localparam logic [7:0] RegDfeGear = 8'h40;
+  localparam logic [7:0] RegTiming = 8'h44;
+  localparam logic [7:0] RegStep = 8'h48;
+  localparam logic [7:0] RegAgc = 8'h4C;
+  localparam logic [7:0] RegAgcDc = 8'h50;
+  localparam logic [7:0] RegMse = 8'h54;
+  localparam logic [7:0] RegPnSeed = 8'h58;
+  localparam logic [7:0] RegCoefSel = 8'h5C;
+  localparam logic [7:0] RegCoefData = 8'h60;
+  localparam logic [7:0] RegDcCfg = 8'h64;
+
+  localparam logic [31:0] IdValue = 32'h4845_4B01;
+
+  // reset values
+  localparam hek_gears_t EcGearsReset = '{g2: 8'h0D, g1: 8'hCB, g0: 8'hA9};
+  localparam hek_gears_t FfeGearsReset = '{g2: 8'h0A, g1: 8'hC8, g0: 8'hA6};
+  localparam hek_gears_t DfeGearsReset = '{g2: 8'h06, g1: 8'hC4, g0: 8'hA2};
+
+  localparam hek_cfg_t CfgReset = '{
+    role: 1'b0,
+    ec_freeze: 1'b0,
+    ffe_freeze: 1'b0,
+    dfe_freeze: 1'b0,
+    timing_freeze: 1'b0,
+    conv_latency: 3'd1,
+    ffe_main: 4'd2,
+    retries: 2'd3,
+    tdr_start: 8'd8,
+    quiet_thr: 16'd16,
+    quiet_blocks: 8'd8,
+    quiet_timeout: 8'd64,
+    resid_thr: 16'd64,
+    settle_exp: 4'd10,
+    check_shift: 4'd7,
+    clip_limit: 16'd16,
+    conv_timeout: 8'd48,
+    hold_exp: 4'd10,
+    act_min: 8'd64,
+    data_thr: 16'd4096,
+    loss_thr: 16'd16384,
+    backoff_seed: 16'hACE1,
+    backoff_width: 3'd4,
+    backoff_unit: 8'd64,
+    ec_gears: EcGearsReset,
+    ffe_gears: FfeGearsReset,
+    dfe_gears: DfeGearsReset,
+    kp_shift: 4'd6,
+    ki_shift: 4'd14,
+    agc_init: 6'd16,
+    agc_blocks: 8'd64,
+    agc_target: 10'd300,
+    pn_seed: 15'h7FFF,
+    dc_shift: 4'd12
+  };
+
+  // gear of a pair counted from the first CONVERGE slot
+  localparam int unsigned GearAgeWidth = 17;
+
+  function automatic logic [3:0] gear_shift(hek_gears_t gears, logic [GearAgeWidth-1:0] age);
+    logic [GearAgeWidth-1:0] end0;
+    logic [GearAgeWidth-1:0] end1;
+    end0 = GearAgeWidth'(1) << gears.g0.dur;
+    end1 = end0 + (GearAgeWidth'(1) << gears.g1.dur);
+    if (age < end0) begin
+      return gears.g0.shift;
+    end
+    if (age < end1) begin
+      return gears.g1.shift;
+    end
+    return gears.g2.shift;
+  endfunction
+
+endpackage
