@@ -512,8 +512,9 @@ START, STOP and retrain
 
 START reloads the retry count from ``RETRIES`` and clears the cause. START in any
 phase enters QUIET, STOP enters IDLE, and STOP wins when both are written together.
-A START or STOP takes effect at the next slot start, or 12 cycles after the write
-when no slot starts before that. A START from DATA is a retrain: decisions stop at
+A START or STOP takes effect at the next slot start, or 12 cycles after the cycle
+in which the write completes when no slot starts before that. Every write of
+``HEK_TRAIN`` also writes RETRIES, which is used at the next START. A START from DATA is a retrain: decisions stop at
 that boundary and QUIET begins. The phase machine's timers count slots, so a phase
 that waits on slots ends only through strobe loss, START or STOP when strobes stop.
 
@@ -704,7 +705,9 @@ write clears VALID. FFE words return f[INDEX][19:0] (INDEX 0 to 15), DFE words
 b[INDEX+1] sign-extended to 20 bits (INDEX 0 to 47), and EC words bits 27 to 8 of
 tap INDEX (0 to 191). The value is the one the word held at the time of capture,
 before any update written in the same cycle. An index beyond the bank's size is
-never captured. ``COEF_READY`` is set when VALID rises.
+never captured, and neither is BANK 3. ``COEF_READY`` is set when VALID rises.
+``HEK_COEF_DATA`` resets to 0 with VALID clear. A read that ends in PSLVERR
+returns 0.
 
 An FFE or DFE word is captured within two slots when the equalizer runs, and
 within 16 cycles when it does not. The EC capture bound is not yet built (see
@@ -713,7 +716,8 @@ the known issues).
 Interrupt
 ~~~~~~~~~
 
-``irq_o`` is the OR of ``HEK_IRQ_STATUS`` and ``HEK_IRQ_ENABLE``, bit by bit. LINK_UP
+``irq_o`` is high while any bit is set in both ``HEK_IRQ_STATUS`` and
+``HEK_IRQ_ENABLE``. Every source is a one-cycle event. LINK_UP
 is set on entering DATA, LINK_DOWN on link loss or a spacing violation in DATA,
 ATTEMPT_FAILED on every failed attempt, FAILED on entering FAIL (strobe loss
 included), TDR_DONE at the end of a TDR scan, TX_CODE when the PCS code 2'b10 is

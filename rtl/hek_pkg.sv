@@ -355,8 +355,8 @@ package hek_pkg;
   function automatic logic [3:0] gear_shift(hek_gears_t gears, logic [GearAgeWidth-1:0] age);
     logic [GearAgeWidth-1:0] end0;
     logic [GearAgeWidth-1:0] end1;
-    end0 = GearAgeWidth'(1) << gears.g0.dur;
-    end1 = end0 + (GearAgeWidth'(1) << gears.g1.dur);
+    end0 = GearAgeWidth'(1'b1) << gears.g0.dur;
+    end1 = end0 + (GearAgeWidth'(1'b1) << gears.g1.dur);
     if (age < end0) begin
       return gears.g0.shift;
     end
