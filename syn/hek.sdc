@@ -1,0 +1,23 @@
+# Helike-EC timing constraints, one 75 MHz clock
+
+set clock_port clk_i
+set clock_period 13.333
+
+# Port budgets in ns. The APB master, the PCS and the converters sit beside the
+# block on the same die, so a third of the cycle is left to each side.
+set input_max 4.0
+set input_min 0.4
+set output_max 4.0
+set output_min -0.4
+
+create_clock -name clk -period $clock_period [get_ports $clock_port]
+set_clock_uncertainty 0.2 [get_clocks clk]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_inputs
+set_load 0.01 [all_outputs]
