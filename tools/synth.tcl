@@ -1,0 +1,29 @@
+# gatesyn script: synthesis of one top for IHP SG13G2 at the slow corner
+# words: top output_dir liberty tech_lef sdc clock_gate kept_modules include_dir sources..
+
+lassign $argv top out_dir liberty tech_lef sdc clock_gate kept include_dir
+set sources [lrange $argv 8 end]
+
+read_liberty $liberty
+read_lef -tech $tech_lef
+read_rtl -top $top -include $include_dir {*}$sources
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+if {[llength $kept] > 0} {
+  set_keep_hierarchy {*}$kept
+}
+set_clock_gating -cells $clock_gate
+read_sdc $sdc
+
+synthesize
+write_hints $out_dir/hints
+
+puts "== results"
+report_results
+puts "== cell usage"
+report_cell_usage
+puts "== worst setup slack"
+report_worst_slack -max
+puts "== end"
+
+write_netlist $out_dir/$top.v
