@@ -1,0 +1,160 @@
+/* Reference model of Helike-EC: FFE, DFE, slicer, MSE, activity and decisions. */
+#include "hek_model_int.h"
+
+static long long ring(long long n) { return n & (HEK_EQ_RING - 1); }
+
+int32_t hek_m_eq_r(const struct hek_model *m, long long n, int p) {
+  if (n < m->eq_first || n > m->slot) return 0;
+  return m->r_ring[ring(n)][p];
+}
+
+static int eq_d(const struct hek_model *m, long long n) {
+  if (n < m->eq_first) return 0;
+  return m->d_ring[ring(n)];
+}
+
+static void set_ffe(struct hek_model *m, int i, int32_t value) {
+  if (m->ffe[i] == value) return;
+  hek_m_coef_log(m, HEK_BANK_FFE, i, m->ffe[i]);
+  m->ffe[i] = value;
+}
+
+static void set_dfe(struct hek_model *m, int i, int32_t value) {
+  if (m->dfe[i] == value) return;
+  hek_m_coef_log(m, HEK_BANK_DFE, i - 1, m->dfe[i]);
+  m->dfe[i] = value;
+}
+
+/* first CONVERGE slot */
+void hek_m_eq_start(struct hek_model *m) {
+  int main_tap = (int)hek_field(m->ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
+  int i;
+  for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
+  for (i = 1; i <= HEK_DFE_TAPS; i++) set_dfe(m, i, 0);
+  for (i = 0; i < HEK_EQ_RING; i++) {
+    m->r_ring[i][0] = 0;
+    m->r_ring[i][1] = 0;
+    m->d_ring[i] = 0;
+    m->err_ring[i] = 0;
+    m->data_ring[i] = 0;
+  }
+  m->eq_first = m->slot;
+  m->eq_last = m->slot - 1;
+  m->eq_active = 1;
+  m->mse = HEK_MSE_MAX;
+  m->mse_known = 1;
+  m->activity = 0;
+  m->window_done = 0;
+  m->window_active = 0;
+  m->hold = 0;
+  m->data_due = 0;
+  m->loss_due = 0;
+
+  m->agc_code = (int)hek_field(m->agc, HEK_AGC_INIT_MASK, HEK_AGC_INIT_SHIFT);
+  m->agc_known = 1;
+  m->agc_sum = 0;
+  m->agc_pairs = 0;
+  m->agc_block = 0;
+  if (m->hooks.converge_start) m->hooks.converge_start(m, m->hooks.user);
+}
+
+/* FFE, DFE and slicer for symbol n, when its pair is complete */
+void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
+  int64_t acc = 0;
+  int64_t feedback = 0;
+  int32_t z;
+  int32_t q;
+  int32_t err;
+  int d;
+  int i;
+  int64_t e;
+  int window_end = 0;
+
+  if (!m->eq_active || n < m->eq_first) return;
+
+  for (i = 0; i < HEK_FFE_TAPS; i++) {
+    acc += hek_asr(m->ffe[i], 6) * hek_m_eq_r(m, n - i / 2, 1 - (i & 1));
+  }
+  z = (int32_t)hek_sat(hek_asr(acc, 12), 14);
+  hek_m_push(m, HEK_S_FFE, n, 0, z, 0);
+
+  for (i = 1; i <= HEK_DFE_TAPS; i++) feedback += (int64_t)m->dfe[i] * eq_d(m, n - i);
+  q = (int32_t)hek_sat(16 * (int64_t)z - feedback, 20);
+  d = q > 4096 ? 1 : (q < -4096 ? -1 : 0);
+  err = (int32_t)hek_sat((int64_t)q - 8192 * d, 20);
+  m->d_ring[ring(n)] = d;
+  m->err_ring[ring(n)] = err;
+  m->data_ring[ring(n)] = tag == PH_DATA;
+  m->eq_last = n;
+  hek_m_push(m, HEK_S_SLICER, n, q, d, err);
+
+  /* MSE */
+  e = hek_sat(hek_asr(err, 4), 11);
+  {
+    int64_t mse = m->mse + hek_asr(e * e - m->mse, 6);
+    if (mse < 0) mse = 0;
+    if (mse > HEK_MSE_MAX) mse = HEK_MSE_MAX;
+    m->mse = (int32_t)mse;
+  }
+
+  /* activity windows */
+  if (d != 0) m->activity++;
+  if ((n - m->eq_first) % HEK_ACT_WINDOW == HEK_ACT_WINDOW - 1) {
+    uint32_t act_min = hek_field(m->converge, HEK_CONVERGE_ACT_MIN_MASK, HEK_CONVERGE_ACT_MIN_SHIFT);
+    m->window_done = 1;
+    m->window_active = (uint32_t)m->activity >= act_min;
+    m->activity = 0;
+    window_end = 1;
+  }
+
+  if (tag == PH_CONVERGE) {
+    uint32_t data_thr = hek_field(m->mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT);
+    uint32_t hold_exp = hek_field(m->converge, HEK_CONVERGE_HOLD_EXP_MASK, HEK_CONVERGE_HOLD_EXP_SHIFT);
+    int good = (uint32_t)m->mse < data_thr && m->window_done && m->window_active;
+    m->hold = good ? m->hold + 1 : 0;
+    if (m->hold >= (1LL << hold_exp) && !m->data_due) {
+      m->data_due = 1;
+      m->data_due_slot = n + 3;
+    }
+  } else if (tag == PH_DATA) {
+    uint32_t loss_thr = hek_field(m->mse_thr, HEK_MSE_THR_LOSS_THR_MASK, HEK_MSE_THR_LOSS_THR_SHIFT);
+    int loss = (uint32_t)m->mse > loss_thr || (window_end && !m->window_active);
+    if (loss && !m->loss_due) {
+      m->loss_due = 1;
+      m->loss_due_slot = n + 3;
+    }
+  }
+}
+
+/* Slot start: the update driven by err[s - 3] lands, so z[s] and q[s] use
+   every update up to s - 3 and none later, and d[s - 2] is delivered. */
+void hek_m_eq_slot(struct hek_model *m) {
+  long long s = m->slot;
+  long long k = s - 3;
+  long long n = s - 2;
+
+  if (m->eq_active && k >= m->eq_first && k <= m->eq_last) {
+    int sign = hek_sgn(m->err_ring[ring(k)]);
+    long long age = k - m->eq_first;
+    int i;
+    if (!(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
+      int shift = hek_m_gear_shift(m->ffe_gear, age);
+      for (i = 0; i < HEK_FFE_TAPS; i++) {
+        int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
+        set_ffe(m, i, (int32_t)hek_sat((int64_t)m->ffe[i] - sign * hek_asr(u, shift), 20));
+      }
+    }
+    if (!(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
+      int shift = hek_m_gear_shift(m->dfe_gear, age);
+      int step = shift >= 9 ? 0 : (256 >> shift);
+      for (i = 1; i <= HEK_DFE_TAPS; i++) {
+        set_dfe(m, i, (int32_t)hek_sat((int64_t)m->dfe[i] + sign * eq_d(m, k - i) * step, 16));
+      }
+    }
+  }
+
+  if (m->eq_active && n >= m->eq_first && n <= m->eq_last && m->data_ring[ring(n)] &&
+      m->phase == PH_DATA) {
+    hek_m_push(m, HEK_S_DECISION, n, 0, m->d_ring[ring(n)], 0);
+  }
+}

@@ -1,0 +1,353 @@
+/* Internal state of the Helike-EC reference model, shared by its source files. */
+#ifndef HEK_MODEL_INT_H
+#define HEK_MODEL_INT_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "../../sw/hek_regs.h"
+#include "hek_model.h"
+
+/* phases and causes */
+enum {
+  PH_IDLE = 0,
+  PH_QUIET = 1,
+  PH_PROBE = 2,
+  PH_CORRELATE = 3,
+  PH_LOAD = 4,
+  PH_CONVERGE = 5,
+  PH_DATA = 6,
+  PH_BACKOFF = 7,
+  PH_FAIL = 8
+};
+
+enum {
+  CAUSE_NONE = 0,
+  CAUSE_BUSY = 1,
+  CAUSE_RESIDUAL = 2,
+  CAUSE_CLIP = 3,
+  CAUSE_TIMEOUT = 4,
+  CAUSE_STROBE_LOSS = 5,
+  CAUSE_SPACING = 6,
+  CAUSE_LINK_LOSS = 7
+};
+
+enum {
+  IRQ_LINK_UP = 0,
+  IRQ_LINK_DOWN = 1,
+  IRQ_ATTEMPT_FAILED = 2,
+  IRQ_FAILED = 3,
+  IRQ_TDR_DONE = 4,
+  IRQ_TX_CODE = 5,
+  IRQ_STROBE_ERR = 6,
+  IRQ_COEF_READY = 7
+};
+
+/* sizes and schedule */
+#define HEK_TAPS 192
+#define HEK_SPAN 96
+#define HEK_LANES 24
+#define HEK_DEPTH 8
+#define HEK_FFE_TAPS 16
+#define HEK_DFE_TAPS 48
+#define HEK_LEAD_IN 96
+#define HEK_PERIOD 32767
+#define HEK_CORR_FIRST 97
+#define HEK_SUM_PASS 32865
+#define HEK_LOAD_PASS 32866
+#define HEK_TDR_FIRST 32867
+#define HEK_FILTER_FIRST 32891
+#define HEK_BLOCK_PAIRS 64
+#define HEK_RESID_BLOCKS 16
+#define HEK_ACT_WINDOW 256
+#define HEK_LOSS_CYCLES 32
+#define HEK_CMD_WAIT 12
+#define HEK_X_RING 512
+#define HEK_EQ_RING 128
+#define HEK_NUM_REGS 26
+#define HEK_HISTORY 64
+#define HEK_COEF_LOG 4096
+
+/* largest MSE */
+#define HEK_MSE_MAX ((1 << 20) - 1)
+
+struct hek_item {
+  long long index;
+  long long a;
+  long long b;
+  long long c;
+};
+
+struct hek_queue {
+  struct hek_item *items;
+  size_t head;
+  size_t count;
+  size_t capacity;
+};
+
+struct hek_model;
+
+/* Observer calls, used by the double-precision twin to follow the schedule. */
+struct hek_hooks {
+  void *user;
+  void (*slot_start)(struct hek_model *m, void *user);
+  void (*sample)(struct hek_model *m, void *user, int p, int y, int tag);
+  void (*pair_done)(struct hek_model *m, void *user, long long n, int tag);
+  void (*lms_cycle)(struct hek_model *m, void *user, int w, int shift);
+  void (*load_pass)(struct hek_model *m, void *user);
+  void (*converge_start)(struct hek_model *m, void *user);
+  void (*quiet_entry)(struct hek_model *m, void *user);
+};
+
+struct hek_write {
+  int addr;
+  uint32_t data;
+};
+
+struct hek_coef_update {
+  long long cycle;
+  int bank;
+  int index;
+  int32_t before;
+};
+
+struct hek_block {
+  int valid;
+  long long pair;
+  long long epoch;
+  int number;
+  long long value;
+};
+
+struct hek_eq_pending {
+  int valid;
+  long long symbol;
+  int sign;
+  int data_pair;
+};
+
+struct hek_model {
+  /* configuration registers, as written */
+  uint32_t ctrl;
+  uint32_t train;
+  uint32_t irq_enable;
+  uint32_t tdr_start;
+  uint32_t quiet;
+  uint32_t resid;
+  uint32_t clip;
+  uint32_t converge;
+  uint32_t mse_thr;
+  uint32_t backoff;
+  uint32_t ec_gear;
+  uint32_t ffe_gear;
+  uint32_t dfe_gear;
+  uint32_t timing;
+  uint32_t agc;
+  uint32_t pn_seed;
+  uint32_t coef_sel;
+  uint32_t dc_cfg;
+
+  /* status registers */
+  uint32_t irq_status;
+  uint32_t tdr;
+  uint32_t events;
+
+  /* writes completed in this cycle, applied at its end */
+  struct hek_write writes[8];
+  int write_count;
+
+  /* time and slots */
+  long long cycle;
+  long long slot;
+  int slot_running;
+  int slot_cycle;
+  int pair_closed;
+  int strobe_phase;
+
+  /* strobe checks */
+  int gap_armed;
+  long long last_strobe;
+  int pair_armed;
+  long long last_pair;
+  int quiet_run;
+  int violation;
+
+  /* phase machine */
+  int phase;
+  int cause;
+  int retries_left;
+  int retries_known;
+  int command;
+  long long command_cycle;
+  long long phase_slots;
+  uint32_t lfsr;
+  long long backoff_slots;
+  int latency;
+  int role;
+  uint32_t pn_attempt_seed;
+  int attempt_active;
+  long long probe_slot;
+  long long attempt;
+  uint32_t pn;
+  int quiet_count;
+  int measuring;
+  long long measure_slot;
+  long long energy_epoch;
+  long long converge_slot;
+  int converged_once;
+  int data_due;
+  long long data_due_slot;
+  int loss_due;
+  long long loss_due_slot;
+
+  /* step request */
+  int step_pending;
+  int step_eligible;
+  int step_dir;
+
+  /* transmit */
+  int x[HEK_X_RING];
+
+  /* front end */
+  int32_t dc;
+  int agc_code;
+  int agc_known;
+  long long agc_sum;
+  int agc_pairs;
+  int agc_block;
+  long long energy_sum;
+  int energy_pairs;
+  int energy_block;
+  struct hek_block block;
+  int32_t res[2];
+  int32_t est_used[2];
+  int y_pair[2];
+  int tag_pair[2];
+
+  /* echo canceller */
+  int32_t word[HEK_TAPS];
+  int head;
+  int filter_slot;
+  int filter_previous;
+  int32_t est[2];
+  int64_t sum_y[2];
+  int clip_count;
+  int64_t corr_q[2];
+  int64_t corr_c[2];
+  int32_t dc_seed;
+  int sums_ready;
+  long long loaded_slot;
+  int tdr_best_k;
+  int32_t tdr_best;
+  long long lms_res_pair;
+  int32_t lms_res[2];
+  int lms_tag;
+
+  /* equalizer */
+  int eq_active;
+  int32_t ffe[HEK_FFE_TAPS];
+  int32_t dfe[HEK_DFE_TAPS + 1];
+  int32_t r_ring[HEK_EQ_RING][2];
+  int d_ring[HEK_EQ_RING];
+  int32_t err_ring[HEK_EQ_RING];
+  int data_ring[HEK_EQ_RING];
+  long long eq_first;
+  long long eq_last;
+  int32_t mse;
+  int mse_known;
+  int activity;
+  int window_done;
+  int window_active;
+  long long hold;
+
+  /* coefficient readback */
+  int coef_pending;
+  long long coef_write_cycle;
+  int coef_bank;
+  int coef_index;
+  int coef_slots;
+  int coef_valid;
+  int32_t coef_data;
+  uint32_t coef_unsure;
+  int coef_ready_unsure;
+  struct hek_coef_update coef_log[HEK_COEF_LOG];
+  long long coef_log_count;
+
+  /* register read history and masks */
+  uint32_t history[HEK_HISTORY][HEK_NUM_REGS];
+  long long history_cycle;
+  long long tdr_unsure_until;
+
+  /* ERLE against the true echo */
+  double erle_echo;
+  double erle_error;
+  long long erle_samples;
+
+  /* streams */
+  int stream_on[HEK_S_COUNT];
+  struct hek_queue queue[HEK_S_COUNT];
+
+  struct hek_hooks hooks;
+};
+
+/* saturation and shifts */
+static inline int64_t hek_sat(int64_t value, int bits) {
+  int64_t hi = ((int64_t)1 << (bits - 1)) - 1;
+  int64_t lo = -((int64_t)1 << (bits - 1));
+  return value > hi ? hi : (value < lo ? lo : value);
+}
+
+static inline int64_t hek_asr(int64_t value, int shift) {
+  /* floor division by 2^shift, independent of the compiler's >> on negatives */
+  if (shift <= 0) return value;
+  if (shift >= 63) return value < 0 ? -1 : 0;
+  if (value >= 0) return value >> shift;
+  return -((-value + ((int64_t)1 << shift) - 1) >> shift);
+}
+
+static inline int hek_sgn(int64_t value) { return value > 0 ? 1 : (value < 0 ? -1 : 0); }
+
+static inline uint32_t hek_field(uint32_t word, uint32_t mask, int shift) {
+  return (word & mask) >> shift;
+}
+
+/* model parts */
+void hek_m_init(struct hek_model *m);
+void hek_m_cycle(struct hek_model *m, int adc_strobe, int adc_data, int pcs_symbol);
+void hek_m_write(struct hek_model *m, int addr, uint32_t data);
+void hek_m_push(struct hek_model *m, int stream, long long index, long long a, long long b,
+                long long c);
+void hek_m_event(struct hek_model *m, int bit);
+int hek_m_gear_shift(uint32_t gears, long long age);
+int hek_m_x(const struct hek_model *m, long long slot);
+int hek_m_filter_phase(int phase);
+int hek_m_eq_phase(int phase);
+
+/* phase machine and transmit (hek_model_phase.c) */
+void hek_m_slot_transition(struct hek_model *m);
+void hek_m_midslot(struct hek_model *m);
+void hek_m_slot_events(struct hek_model *m, int pcs_symbol);
+void hek_m_enter(struct hek_model *m, int phase, int at_slot_start);
+
+/* front end and echo canceller (hek_model_front.c) */
+void hek_m_sample(struct hek_model *m, int p, int y);
+void hek_m_slot_dsp(struct hek_model *m);
+void hek_m_slot_end_dsp(struct hek_model *m);
+void hek_m_lms_cycle(struct hek_model *m);
+void hek_m_energy_restart(struct hek_model *m);
+
+/* equalizer (hek_model_eq.c) */
+void hek_m_eq_start(struct hek_model *m);
+void hek_m_eq_symbol(struct hek_model *m, long long n, int tag);
+void hek_m_eq_slot(struct hek_model *m);
+int32_t hek_m_eq_r(const struct hek_model *m, long long n, int p);
+
+/* registers (hek_model_regs.c) */
+void hek_m_regs_reset(struct hek_model *m);
+void hek_m_apply_writes(struct hek_model *m);
+int hek_m_read(struct hek_model *m, int addr, uint32_t *data, uint32_t *mask);
+void hek_m_snapshot(struct hek_model *m);
+void hek_m_coef_log(struct hek_model *m, int bank, int index, int32_t before);
+void hek_m_coef_cycle(struct hek_model *m);
+
+#endif

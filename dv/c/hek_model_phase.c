@@ -1,0 +1,279 @@
+/* Reference model of Helike-EC: phase machine, backoff, PN15 and the transmit path. */
+#include "hek_model_int.h"
+
+static int checked_phase(int phase) { return phase != PH_IDLE && phase != PH_FAIL; }
+
+static int pn_step(struct hek_model *m) {
+  uint32_t s = m->pn & 0x7FFFu;
+  uint32_t f = (((s >> 14) ^ (s >> 13)) & 1u) | (s == 0 ? 1u : 0u);
+  m->pn = ((s << 1) | f) & 0x7FFFu;
+  return f ? 1 : -1;
+}
+
+static uint32_t lfsr_next(uint32_t b) {
+  uint32_t f = ((b >> 15) ^ (b >> 14) ^ (b >> 12) ^ (b >> 3)) & 1u;
+  if ((b & 0xFFFFu) == 0) f = 1;
+  return ((b << 1) | f) & 0xFFFFu;
+}
+
+/* entry actions of a phase */
+void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
+  m->phase = phase;
+  m->phase_slots = 0;
+  switch (phase) {
+    case PH_QUIET:
+      m->latency = (int)hek_field(m->ctrl, HEK_CTRL_CONV_LATENCY_MASK, HEK_CTRL_CONV_LATENCY_SHIFT);
+      m->role = (int)hek_field(m->ctrl, HEK_CTRL_ROLE_MASK, HEK_CTRL_ROLE_SHIFT);
+      m->pn_attempt_seed = m->pn_seed & 0x7FFFu;
+      m->strobe_phase = 0;
+      m->attempt_active = 0;
+      m->attempt = -1;
+      m->measuring = 0;
+      m->quiet_count = 0;
+      m->filter_slot = 0;
+      m->data_due = 0;
+      m->loss_due = 0;
+      hek_m_energy_restart(m);
+      if (m->hooks.quiet_entry) m->hooks.quiet_entry(m, m->hooks.user);
+      break;
+    case PH_PROBE:
+      m->attempt_active = 1;
+      m->probe_slot = m->slot;
+      m->attempt = 0;
+      m->head = 0;
+      m->pn = m->pn_attempt_seed;
+      m->loaded_slot = -1;
+      m->sums_ready = 0;
+      m->tdr_best_k = -1;
+      break;
+    case PH_CONVERGE:
+      m->converge_slot = m->slot;
+      hek_m_eq_start(m);
+      break;
+    case PH_DATA:
+      hek_m_event(m, IRQ_LINK_UP);
+      break;
+    case PH_FAIL:
+      hek_m_event(m, IRQ_FAILED);
+      /* fall through */
+    case PH_IDLE:
+    case PH_BACKOFF:
+      m->attempt_active = 0;
+      m->attempt = -1;
+      m->filter_slot = 0;
+      m->measuring = 0;
+      m->data_due = 0;
+      m->loss_due = 0;
+      break;
+    default:
+      break;
+  }
+  (void)at_slot_start;
+}
+
+/* A failed attempt at a slot start, with b the LFSR before this slot's advance. */
+static int fail_attempt(struct hek_model *m, int cause, uint32_t b) {
+  m->cause = cause;
+  hek_m_event(m, IRQ_ATTEMPT_FAILED);
+  if (m->retries_left > 0) {
+    uint32_t width = hek_field(m->backoff, HEK_BACKOFF_WIDTH_MASK, HEK_BACKOFF_WIDTH_SHIFT);
+    uint32_t unit = hek_field(m->backoff, HEK_BACKOFF_UNIT_MASK, HEK_BACKOFF_UNIT_SHIFT);
+    m->retries_left--;
+    m->backoff_slots = (long long)(b & ((1u << width) - 1u)) * unit + 1;
+    return PH_BACKOFF;
+  }
+  return PH_FAIL;
+}
+
+static void apply_command(struct hek_model *m, int *next) {
+  if (m->command == 2) {
+    *next = PH_IDLE;
+  } else if (m->command == 1) {
+    m->retries_left =
+        (int)hek_field(m->train, HEK_TRAIN_RETRIES_MASK, HEK_TRAIN_RETRIES_SHIFT);
+    m->retries_known = 1;
+    m->cause = CAUSE_NONE;
+    *next = PH_QUIET;
+  }
+  m->command = 0;
+}
+
+/* phase of the slot that starts in the next cycle */
+void hek_m_slot_transition(struct hek_model *m) {
+  long long s = m->slot;
+  int old = m->phase;
+  int next = old;
+  int reenter = 0;
+  uint32_t b = m->lfsr;
+  long long a_next = m->attempt_active ? s - m->probe_slot : -1;
+  struct hek_block block = m->block;
+  int block_due = block.valid && block.pair <= s - 2;
+  int data_due = m->data_due && m->data_due_slot <= s;
+  int loss_due = m->loss_due && m->loss_due_slot <= s;
+
+  if (block_due) m->block.valid = 0;
+  if (data_due) m->data_due = 0;
+  if (loss_due) m->loss_due = 0;
+  m->phase_slots++;
+
+  if (m->command != 0) {
+    if (m->command == 1) reenter = 1;
+    apply_command(m, &next);
+  } else if (m->violation && checked_phase(old)) {
+    if (old == PH_DATA) {
+      m->cause = CAUSE_SPACING;
+      hek_m_event(m, IRQ_LINK_DOWN);
+      next = PH_IDLE;
+    } else if (old != PH_BACKOFF) {
+      next = fail_attempt(m, CAUSE_SPACING, b);
+    }
+  } else {
+    switch (old) {
+      case PH_QUIET: {
+        uint32_t blocks = hek_field(m->quiet, HEK_QUIET_BLOCKS_MASK, HEK_QUIET_BLOCKS_SHIFT);
+        uint32_t timeout = hek_field(m->quiet, HEK_QUIET_TIMEOUT_MASK, HEK_QUIET_TIMEOUT_SHIFT);
+        int passed = 0;
+        if (block_due && block.epoch == m->energy_epoch) {
+          uint32_t thr = hek_field(m->quiet, HEK_QUIET_THR_MASK, HEK_QUIET_THR_SHIFT);
+          if (block.value <= (long long)thr) {
+            m->quiet_count++;
+          } else {
+            m->quiet_count = 0;
+          }
+          /* QUIET_BLOCKS = 0 is taken as met by the first block decision */
+          if ((uint32_t)m->quiet_count >= blocks) passed = 1;
+        }
+        /* a quiet window that completes in the timeout slot wins */
+        if (passed) {
+          next = PH_PROBE;
+        } else if (m->phase_slots >= (long long)timeout * 1024) {
+          next = fail_attempt(m, CAUSE_BUSY, b);
+        }
+        break;
+      }
+      case PH_PROBE:
+        if (a_next == HEK_LEAD_IN) next = PH_CORRELATE;
+        break;
+      case PH_CORRELATE:
+        if (a_next == HEK_LEAD_IN + HEK_PERIOD) next = PH_LOAD;
+        break;
+      case PH_LOAD: {
+        uint32_t limit = hek_field(m->clip, HEK_CLIP_LIMIT_MASK, HEK_CLIP_LIMIT_SHIFT);
+        if (a_next == m->latency + HEK_FILTER_FIRST && (uint32_t)m->clip_count > limit) {
+          next = fail_attempt(m, CAUSE_CLIP, b);
+        } else if (block_due && m->measuring && block.epoch == m->energy_epoch) {
+          uint32_t thr = hek_field(m->resid, HEK_RESID_THR_MASK, HEK_RESID_THR_SHIFT);
+          if (block.value > (long long)thr) {
+            next = fail_attempt(m, CAUSE_RESIDUAL, b);
+          } else if (block.number == HEK_RESID_BLOCKS - 1) {
+            next = PH_CONVERGE;
+          }
+        }
+        break;
+      }
+      case PH_CONVERGE: {
+        uint32_t timeout =
+            hek_field(m->converge, HEK_CONVERGE_CONV_TIMEOUT_MASK, HEK_CONVERGE_CONV_TIMEOUT_SHIFT);
+        /* a hold window that completes in the timeout slot wins */
+        if (data_due) {
+          next = PH_DATA;
+        } else if (m->phase_slots >= (long long)timeout * 1024) {
+          next = fail_attempt(m, CAUSE_TIMEOUT, b);
+        }
+        break;
+      }
+      case PH_DATA:
+        if (loss_due) {
+          m->cause = CAUSE_LINK_LOSS;
+          hek_m_event(m, IRQ_LINK_DOWN);
+          next = PH_IDLE;
+        }
+        break;
+      case PH_BACKOFF:
+        if (m->phase_slots >= m->backoff_slots) next = PH_QUIET;
+        break;
+      default:
+        break;
+    }
+  }
+  m->violation = 0;
+
+  /* the LFSR advances at every slot start, a seed written now overrides it */
+  m->lfsr = lfsr_next(b);
+
+  if (next != old || reenter) hek_m_enter(m, next, 1);
+  if (!checked_phase(m->phase)) {
+    m->gap_armed = 0;
+    m->pair_armed = 0;
+  }
+
+  /* the new slot */
+  m->attempt = m->attempt_active ? s - m->probe_slot : -1;
+  if (m->phase == PH_PROBE || m->phase == PH_CORRELATE || m->phase == PH_LOAD) {
+    m->x[s & (HEK_X_RING - 1)] = pn_step(m);
+  } else {
+    m->x[s & (HEK_X_RING - 1)] = 0;
+  }
+  hek_m_slot_dsp(m);
+  hek_m_eq_slot(m);
+  hek_m_push(m, HEK_S_PHASE, s, m->phase, 0, 0);
+  if (m->hooks.slot_start) m->hooks.slot_start(m, m->hooks.user);
+}
+
+/* START or STOP with no slot start, and strobe loss */
+void hek_m_midslot(struct hek_model *m) {
+  if (m->command != 0 && m->cycle + 1 - m->command_cycle >= HEK_CMD_WAIT) {
+    int next = m->phase;
+    apply_command(m, &next);
+    hek_m_enter(m, next, 0);
+    m->quiet_run = 0;
+    if (!checked_phase(m->phase)) {
+      m->gap_armed = 0;
+      m->pair_armed = 0;
+    }
+    return;
+  }
+  if (checked_phase(m->phase) && m->quiet_run >= HEK_LOSS_CYCLES) {
+    m->cause = CAUSE_STROBE_LOSS;
+    hek_m_enter(m, PH_FAIL, 0);
+    m->quiet_run = 0;
+    m->gap_armed = 0;
+    m->pair_armed = 0;
+    m->violation = 0;
+  }
+}
+
+/* TX request, DAC strobe, phase step and LMS cycles at their slot cycles */
+void hek_m_slot_events(struct hek_model *m, int pcs_symbol) {
+  long long s = m->slot;
+  switch (m->slot_cycle) {
+    case 0:
+      if (m->step_pending) m->step_eligible = 1;
+      break;
+    case 1:
+      if (hek_m_eq_phase(m->phase)) {
+        int symbol = pcs_symbol;
+        if (symbol < -1 || symbol > 1) {
+          symbol = 0;
+          hek_m_event(m, IRQ_TX_CODE);
+        }
+        m->x[s & (HEK_X_RING - 1)] = symbol;
+        hek_m_push(m, HEK_S_TXREQ, s, 0, 0, 0);
+      }
+      break;
+    case 2:
+      hek_m_push(m, HEK_S_DAC, s, hek_m_x(m, s), 0, 0);
+      if (m->step_pending && m->step_eligible) {
+        hek_m_push(m, HEK_S_STEP, s, m->step_dir, 0, 0);
+        m->step_pending = 0;
+        m->step_eligible = 0;
+      }
+      break;
+    case 8:
+    case 9:
+      hek_m_lms_cycle(m);
+      break;
+    default:
+      break;
+  }
+}

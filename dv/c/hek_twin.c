@@ -1,0 +1,301 @@
+/* Double-precision twin of the Helike-EC DSP, on the schedule of its own model instance. */
+#include <math.h>
+#include <string.h>
+
+#include "hek_model_int.h"
+#include "hek_twin.h"
+
+/* Units: residuals, estimates, dc and taps in ADC LSB, equalizer values in r
+   units (the fixed-point r), FFE taps with 1.0 for the unit tap, DFE taps in
+   r units. Nothing is rounded or saturated. */
+struct hek_twin {
+  struct hek_model schedule;
+  int ready;
+
+  double word[HEK_TAPS];
+  double est[2];
+  double est_used[2];
+  double dc;
+  double res[2];
+  double lms_res[2];
+  double sum_y[2];
+
+  int agc_code;
+  double agc_sum;
+  int agc_pairs;
+  int agc_block;
+
+  double ffe[HEK_FFE_TAPS];
+  double dfe[HEK_DFE_TAPS + 1];
+  double r_ring[HEK_EQ_RING][2];
+  int d_ring[HEK_EQ_RING];
+  double err_ring[HEK_EQ_RING];
+  long long eq_first;
+  long long eq_last;
+  int eq_active;
+  int was_data;
+
+  double erle_echo;
+  double erle_error;
+  long long erle_samples;
+  double snr_error;
+  long long snr_count;
+};
+
+static struct hek_twin twin;
+
+static long long ring(long long n) { return n & (HEK_EQ_RING - 1); }
+
+static double twin_r(const struct hek_twin *t, long long n, int p) {
+  if (n < t->eq_first || n > t->schedule.slot) return 0.0;
+  return t->r_ring[ring(n)][p];
+}
+
+static int twin_d(const struct hek_twin *t, long long n) {
+  if (n < t->eq_first) return 0;
+  return t->d_ring[ring(n)];
+}
+
+/* slot start: estimate, equalizer update for s - 3 */
+static void on_slot_start(struct hek_model *m, void *user) {
+  struct hek_twin *t = user;
+  long long s = m->slot;
+  long long k = s - 3;
+  int p;
+  if (m->filter_slot) {
+    for (p = 0; p < 2; p++) {
+      double sum = 0.0;
+      int j;
+      for (j = 0; j < HEK_SPAN; j++) sum += t->word[2 * j + p] * hek_m_x(m, s - 1 - m->latency - j);
+      t->est[p] = sum;
+    }
+  } else {
+    t->est[0] = 0.0;
+    t->est[1] = 0.0;
+  }
+
+  if (t->eq_active && k >= t->eq_first && k <= t->eq_last) {
+    double error = t->err_ring[ring(k)];
+    int sign = error > 0.0 ? 1 : (error < 0.0 ? -1 : 0);
+    long long age = k - t->eq_first;
+    int i;
+    if (!(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
+      double step = ldexp(1.0, -hek_m_gear_shift(m->ffe_gear, age) - 18);
+      for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] -= sign * twin_r(t, k - i / 2, 1 - (i & 1)) * step;
+    }
+    if (!(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
+      double step = 16.0 * ldexp(1.0, -hek_m_gear_shift(m->dfe_gear, age));
+      for (i = 1; i <= HEK_DFE_TAPS; i++) t->dfe[i] += sign * twin_d(t, k - i) * step;
+    }
+  }
+
+  if (m->phase == PH_DATA && !t->was_data) {
+    t->snr_error = 0.0;
+    t->snr_count = 0;
+  }
+  t->was_data = m->phase == PH_DATA;
+}
+
+static void agc_block_end(struct hek_twin *t, const struct hek_model *m) {
+  uint32_t blocks = hek_field(m->agc, HEK_AGC_BLOCKS_MASK, HEK_AGC_BLOCKS_SHIFT);
+  double target = hek_field(m->agc, HEK_AGC_TARGET_MASK, HEK_AGC_TARGET_SHIFT);
+  if ((uint32_t)t->agc_block < blocks) {
+    double mean = t->agc_sum / 128.0;
+    if (mean > target * 1.125) {
+      if (t->agc_code > 0) t->agc_code--;
+    } else if (mean < target * 0.875) {
+      if (t->agc_code < 63) t->agc_code++;
+    }
+  }
+  if (t->agc_block < 1000000) t->agc_block++;
+  t->agc_sum = 0.0;
+  t->agc_pairs = 0;
+}
+
+static void on_sample(struct hek_model *m, void *user, int p, int y, int tag) {
+  struct hek_twin *t = user;
+  long long n = m->slot;
+  double est = m->filter_slot ? t->est[p] : 0.0;
+  double res = y - t->dc - est;
+  long long a = m->attempt;
+  int latency = m->latency;
+
+  t->est_used[p] = est;
+  t->res[p] = res;
+  if (tag == PH_QUIET) {
+    t->dc += res / 64.0;
+  } else if (hek_m_eq_phase(tag)) {
+    t->dc += ldexp(res, -(int)hek_field(m->dc_cfg, HEK_DC_CFG_DC_SHIFT_MASK, HEK_DC_CFG_DC_SHIFT_SHIFT));
+  }
+
+  /* correlation */
+  if (m->attempt_active && a >= latency + HEK_CORR_FIRST &&
+      a <= latency + HEK_LEAD_IN + HEK_PERIOD) {
+    int first = a == latency + HEK_CORR_FIRST;
+    int j;
+    for (j = 0; j < HEK_SPAN; j++) {
+      double product = (double)y * hek_m_x(m, n - 1 - latency - j);
+      t->word[2 * j + p] = first ? product : t->word[2 * j + p] + product;
+    }
+    t->sum_y[p] = first ? y : t->sum_y[p] + y;
+  }
+
+  if (hek_m_eq_phase(tag)) {
+    double gain = (8 + (t->agc_code & 7)) * ldexp(1.0, (t->agc_code >> 3) & 7) / 8.0;
+    double r = res * gain;
+    t->r_ring[ring(n)][p] = r;
+    t->agc_sum += fabs(r);
+  }
+}
+
+static void eq_symbol(struct hek_twin *t, long long n, int tag) {
+  double z = 0.0;
+  double q;
+  double error;
+  int d;
+  int i;
+  if (!t->eq_active || n < t->eq_first) return;
+  for (i = 0; i < HEK_FFE_TAPS; i++) z += t->ffe[i] * twin_r(t, n - i / 2, 1 - (i & 1));
+  q = z;
+  for (i = 1; i <= HEK_DFE_TAPS; i++) q -= t->dfe[i] * twin_d(t, n - i);
+  d = q > 256.0 ? 1 : (q < -256.0 ? -1 : 0);
+  error = q - 512.0 * d;
+  t->d_ring[ring(n)] = d;
+  t->err_ring[ring(n)] = error;
+  t->eq_last = n;
+  if (tag == PH_DATA) {
+    t->snr_error += 256.0 * error * error;
+    t->snr_count++;
+  }
+}
+
+static void on_pair_done(struct hek_model *m, void *user, long long n, int tag) {
+  struct hek_twin *t = user;
+  (void)m;
+  t->lms_res[0] = t->res[0];
+  t->lms_res[1] = t->res[1];
+  if (hek_m_eq_phase(tag)) {
+    eq_symbol(t, n, tag);
+    t->agc_pairs++;
+    if (t->agc_pairs == HEK_BLOCK_PAIRS) agc_block_end(t, m);
+  }
+}
+
+static void on_lms_cycle(struct hek_model *m, void *user, int w, int shift) {
+  struct hek_twin *t = user;
+  long long s = m->slot;
+  int lane;
+  for (lane = 0; lane < HEK_LANES; lane++) {
+    int k = HEK_DEPTH * lane + w;
+    int x = hek_m_x(m, s - 2 - m->latency - (k >> 1));
+    t->word[k] += x * ldexp(t->lms_res[k & 1], -shift);
+  }
+}
+
+/* Sum and load passes in one step: the period's DC is D_p / 32671 exactly. */
+static void on_load_pass(struct hek_model *m, void *user) {
+  struct hek_twin *t = user;
+  double q[2];
+  double c[2];
+  int p;
+  int k;
+  (void)m;
+  for (p = 0; p < 2; p++) {
+    double r_sum = 0.0;
+    int j;
+    for (j = 0; j < HEK_SPAN; j++) r_sum += t->word[2 * j + p];
+    q[p] = (32672.0 * t->sum_y[p] - r_sum) / 32671.0;
+    c[p] = t->sum_y[p] - q[p];
+  }
+  for (k = 0; k < HEK_TAPS; k++) t->word[k] = (t->word[k] + c[k & 1]) / 32768.0;
+  t->dc = (q[0] + q[1]) / 65536.0;
+}
+
+static void on_converge_start(struct hek_model *m, void *user) {
+  struct hek_twin *t = user;
+  int main_tap = (int)hek_field(m->ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
+  int i;
+  for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] = i == main_tap ? 1.0 : 0.0;
+  for (i = 0; i <= HEK_DFE_TAPS; i++) t->dfe[i] = 0.0;
+  memset(t->r_ring, 0, sizeof(t->r_ring));
+  memset(t->d_ring, 0, sizeof(t->d_ring));
+  memset(t->err_ring, 0, sizeof(t->err_ring));
+  t->eq_first = m->slot;
+  t->eq_last = m->slot - 1;
+  t->eq_active = 1;
+  t->agc_code = (int)hek_field(m->agc, HEK_AGC_INIT_MASK, HEK_AGC_INIT_SHIFT);
+  t->agc_sum = 0.0;
+  t->agc_pairs = 0;
+  t->agc_block = 0;
+}
+
+static struct hek_twin *the_twin(void) {
+  if (!twin.ready) hek_twin_reset();
+  return &twin;
+}
+
+void hek_twin_reset(void) {
+  struct hek_twin *t = &twin;
+  struct hek_queue queue[HEK_S_COUNT];
+  int s;
+  memcpy(queue, t->schedule.queue, sizeof(queue));
+  memset(t, 0, sizeof(*t));
+  memcpy(t->schedule.queue, queue, sizeof(queue));
+  for (s = 0; s < HEK_S_COUNT; s++) t->schedule.stream_on[s] = 0;
+  t->schedule.hooks.user = t;
+  t->schedule.hooks.slot_start = on_slot_start;
+  t->schedule.hooks.sample = on_sample;
+  t->schedule.hooks.pair_done = on_pair_done;
+  t->schedule.hooks.lms_cycle = on_lms_cycle;
+  t->schedule.hooks.load_pass = on_load_pass;
+  t->schedule.hooks.converge_start = on_converge_start;
+  hek_m_init(&t->schedule);
+  t->eq_last = -1;
+  t->ready = 1;
+}
+
+void hek_twin_cycle(int adc_strobe, int adc_data, int pcs_symbol) {
+  hek_m_cycle(&the_twin()->schedule, adc_strobe, adc_data, pcs_symbol);
+}
+
+void hek_twin_apb_write(int addr, unsigned data) { hek_m_write(&the_twin()->schedule, addr, data); }
+
+void hek_twin_truth(double echo) {
+  struct hek_twin *t = the_twin();
+  double error = echo - t->est_used[1 - t->schedule.strobe_phase];
+  t->erle_echo += echo * echo;
+  t->erle_error += error * error;
+  t->erle_samples++;
+}
+
+void hek_twin_measure_start(void) {
+  struct hek_twin *t = the_twin();
+  t->erle_echo = 0.0;
+  t->erle_error = 0.0;
+  t->erle_samples = 0;
+  t->snr_error = 0.0;
+  t->snr_count = 0;
+}
+
+double hek_twin_erle_db(void) {
+  struct hek_twin *t = the_twin();
+  if (t->erle_samples == 0) return 0.0;
+  if (t->erle_error <= 0.0) return 300.0;
+  return 10.0 * log10(t->erle_echo / t->erle_error);
+}
+
+/* the testbench's definition: (2/3) A^2 over the mean squared slicer error, in q units */
+double hek_twin_snr_db(void) {
+  struct hek_twin *t = the_twin();
+  if (t->snr_count == 0) return 0.0;
+  if (t->snr_error <= 0.0) return 300.0;
+  return 10.0 * log10((2.0 / 3.0) * 8192.0 * 8192.0 * (double)t->snr_count / t->snr_error);
+}
+
+int hek_twin_phase(void) { return the_twin()->schedule.phase; }
+long long hek_twin_slot(void) { return the_twin()->schedule.slot; }
+
+double hek_twin_tap(int k) {
+  if (k < 0 || k >= HEK_TAPS) return 0.0;
+  return the_twin()->word[k];
+}

@@ -1,0 +1,695 @@
+/* Stand-alone checks of the reference model against properties of the specification. */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../../../sw/hek_regs.h"
+#include "../hek_model.h"
+#include "../hek_twin.h"
+
+#define MAX_SLOTS (1 << 17)
+#define TAPS 192
+
+static int failures;
+static int checks;
+
+#define CHECK(cond, ...)                 \
+  do {                                   \
+    checks++;                            \
+    if (!(cond)) {                       \
+      failures++;                        \
+      printf("FAIL %s:%d: ", __FILE__, __LINE__); \
+      printf(__VA_ARGS__);               \
+      printf("\n");                      \
+    }                                    \
+  } while (0)
+
+/* stimulus */
+static long long cycle;
+static long long next_strobe;
+static long long strobes;
+static int strobes_on;
+static int next_pair_delta;
+static int latency;
+static double echo[TAPS];
+static double offset;
+static double noise;
+static int far_on;
+static double far_amplitude;
+static int far_symbol;
+static int far_previous;
+static int far_sent[MAX_SLOTS];
+static long long far_count;
+static int got[MAX_SLOTS];
+static long long got_count;
+static unsigned long long rng_state;
+static int pcs_symbol;
+
+/* observed */
+static int dac[MAX_SLOTS];
+static int slot_phase[MAX_SLOTS];
+static long long last_slot;
+static long long phase_start[16];
+static long long tx_requests;
+static long long steps;
+static long long step_slot;
+static long long events[8];
+static long long decisions;
+
+/* queued FFE, EQIN and slicer items for the equalizer check */
+#define KEEP 64
+static long long eqin_index[KEEP];
+static long long eqin_phase[KEEP];
+static long long eqin_value[KEEP];
+static long long resid_value[KEEP];
+static int eqin_count;
+static long long ffe_index[KEEP];
+static long long ffe_value[KEEP];
+static long long slicer_q[KEEP];
+static long long slicer_d[KEEP];
+static long long slicer_err[KEEP];
+static int ffe_count;
+static int slicer_count;
+static int keep_eq;
+
+static double uniform(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return (double)(rng_state >> 11) / 9007199254740992.0;
+}
+
+static int x_of(long long slot) {
+  if (slot < 0 || slot >= MAX_SLOTS) return 0;
+  return dac[slot];
+}
+
+static double true_echo;
+
+static int sample_value(long long n, int p) {
+  double value = offset;
+  int j;
+  true_echo = 0.0;
+  for (j = 0; j < TAPS / 2; j++) true_echo += echo[2 * j + p] * x_of(n - 1 - latency - j);
+  value += true_echo;
+  if (noise > 0.0) value += noise * (2.0 * uniform() - 1.0);
+  if (far_on == 1) value += far_amplitude * (double)((int)(uniform() * 3.0) - 1);
+  if (far_on == 2) {
+    if (p == 0) {
+      far_previous = far_symbol;
+      far_symbol = (int)(uniform() * 3.0) - 1;
+      if (far_count < MAX_SLOTS) far_sent[far_count++] = far_symbol;
+      value += far_amplitude * 0.5 * (far_symbol + far_previous);
+    } else {
+      value += far_amplitude * far_symbol;
+    }
+  }
+  value = floor(value + 0.5);
+  if (value > 2047) value = 2047;
+  if (value < -2048) value = -2048;
+  return (int)value;
+}
+
+static void drain(void) {
+  long long index;
+  long long a;
+  long long b;
+  long long c;
+  while (hek_model_pop(HEK_S_DAC, &index, &a, &b, &c)) {
+    if (index >= 0 && index < MAX_SLOTS) dac[index] = (int)a;
+  }
+  while (hek_model_pop(HEK_S_PHASE, &index, &a, &b, &c)) {
+    if (index >= 0 && index < MAX_SLOTS) {
+      slot_phase[index] = (int)a;
+      if (index == 0 || slot_phase[index - 1] != a || last_slot != index - 1) {
+        phase_start[a] = index;
+      }
+      last_slot = index;
+    }
+  }
+  while (hek_model_pop(HEK_S_TXREQ, &index, &a, &b, &c)) tx_requests++;
+  while (hek_model_pop(HEK_S_STEP, &index, &a, &b, &c)) {
+    steps++;
+    step_slot = index;
+  }
+  while (hek_model_pop(HEK_S_EVENT, &index, &a, &b, &c)) {
+    if (a >= 0 && a < 8) events[a]++;
+  }
+  while (hek_model_pop(HEK_S_DECISION, &index, &a, &b, &c)) {
+    if (got_count < MAX_SLOTS) got[got_count++] = (int)b;
+    decisions++;
+  }
+  while (hek_model_pop(HEK_S_RESID, &index, &a, &b, &c)) {
+    if (keep_eq && eqin_count < KEEP) resid_value[eqin_count] = b;
+  }
+  while (hek_model_pop(HEK_S_EQIN, &index, &a, &b, &c)) {
+    if (keep_eq && eqin_count < KEEP) {
+      eqin_index[eqin_count] = index;
+      eqin_phase[eqin_count] = a;
+      eqin_value[eqin_count] = b;
+      eqin_count++;
+    }
+  }
+  while (hek_model_pop(HEK_S_FFE, &index, &a, &b, &c)) {
+    if (keep_eq && ffe_count < KEEP) {
+      ffe_index[ffe_count] = index;
+      ffe_value[ffe_count] = b;
+      ffe_count++;
+    }
+  }
+  while (hek_model_pop(HEK_S_SLICER, &index, &a, &b, &c)) {
+    if (keep_eq && slicer_count < KEEP) {
+      slicer_q[slicer_count] = a;
+      slicer_d[slicer_count] = b;
+      slicer_err[slicer_count] = c;
+      slicer_count++;
+    }
+  }
+}
+
+static void run_cycle(void) {
+  int strobe = strobes_on && cycle == next_strobe;
+  int data = 0;
+  if (strobe) {
+    int p = (int)(strobes & 1);
+    long long n = strobes >> 1;
+    data = sample_value(n, p);
+    strobes++;
+    if (p == 0) {
+      next_strobe = cycle + 5 + next_pair_delta;
+      next_pair_delta = 0;
+    } else {
+      next_strobe = cycle + 5;
+    }
+  }
+  hek_model_cycle(strobe, data, pcs_symbol);
+  hek_twin_cycle(strobe, data, pcs_symbol);
+  if (strobe) {
+    hek_model_truth(true_echo);
+    hek_twin_truth(true_echo);
+  }
+  drain();
+  cycle++;
+}
+
+static void run(long long n) {
+  while (n-- > 0) run_cycle();
+}
+
+static void write_reg(unsigned addr, unsigned data) {
+  hek_model_apb_write((int)addr, data);
+  hek_twin_apb_write((int)addr, data);
+  run_cycle();
+}
+
+static unsigned read_reg(unsigned addr, unsigned *mask, int *ok) {
+  unsigned value = 0;
+  unsigned known = 0;
+  int good = hek_model_apb_read((int)addr, &value, &known);
+  if (mask != NULL) *mask = known;
+  if (ok != NULL) *ok = good;
+  return value;
+}
+
+static void start_over(void) {
+  hek_model_reset();
+  hek_twin_reset();
+  cycle = 0;
+  strobes = 0;
+  next_strobe = 3;
+  strobes_on = 1;
+  next_pair_delta = 0;
+  latency = 1;
+  offset = 0.0;
+  noise = 0.0;
+  far_on = 0;
+  far_amplitude = 300.0;
+  pcs_symbol = 1;
+  last_slot = -1;
+  tx_requests = 0;
+  steps = 0;
+  decisions = 0;
+  far_count = 0;
+  got_count = 0;
+  far_symbol = 0;
+  far_previous = 0;
+  memset(dac, 0, sizeof(dac));
+  memset(slot_phase, 0, sizeof(slot_phase));
+  memset(phase_start, -1, sizeof(phase_start));
+  memset(events, 0, sizeof(events));
+  memset(echo, 0, sizeof(echo));
+  rng_state = 0x9E3779B97F4A7C15ull;
+  keep_eq = 0;
+  eqin_count = 0;
+  ffe_count = 0;
+  slicer_count = 0;
+}
+
+static void run_until_phase(int phase, long long limit) {
+  while (hek_model_phase() != phase && limit-- > 0) run_cycle();
+}
+
+/* register map after reset */
+static void test_reset_values(void) {
+  static const struct {
+    unsigned addr;
+    unsigned value;
+  } table[] = {
+      {0x00, 0x48454B01u}, {0x04, 0x00002100u}, {0x08, 0x00000030u}, {0x10, 0},
+      {0x14, 0},           {0x18, 0x000000FFu}, {0x1C, 8},           {0x20, 0x40080010u},
+      {0x24, 0x007A0040u}, {0x28, 16},          {0x2C, 0x00400A30u}, {0x30, 0x40001000u},
+      {0x34, 0x4004ACE1u}, {0x38, 0x000DCBA9u}, {0x3C, 0x000AC8A6u}, {0x40, 0x0006C4A2u},
+      {0x44, 0x00000E06u}, {0x48, 0},           {0x4C, 0x012C4010u}, {0x58, 0x7FFFu},
+      {0x5C, 0},           {0x64, 12},
+  };
+  size_t i;
+  unsigned mask;
+  int ok;
+  unsigned value;
+  start_over();
+  run(3);
+  for (i = 0; i < sizeof(table) / sizeof(table[0]); i++) {
+    value = read_reg(table[i].addr, &mask, &ok);
+    CHECK(ok && mask == 0xFFFFFFFFu && value == table[i].value,
+          "reset value of 0x%02x: 0x%08x mask 0x%08x, spec 0x%08x", table[i].addr, value, mask,
+          table[i].value);
+  }
+  value = read_reg(0x0C, &mask, &ok);
+  CHECK(ok && (value & mask) == 0 && (mask | 0x30u) == 0xFFFFFFFFu,
+        "STATUS after reset 0x%08x mask 0x%08x", value, mask);
+  value = read_reg(0x60, &mask, &ok);
+  CHECK(ok && (mask & 0x80000000u) && !(value & 0x80000000u), "COEF_DATA VALID after reset");
+  value = read_reg(0x68, &mask, &ok);
+  CHECK(!ok, "read of 0x68 must fail");
+  value = read_reg(0xFC, &mask, &ok);
+  CHECK(!ok, "read of 0xFC must fail");
+
+  /* unused bits ignore writes, write-only fields read 0 */
+  write_reg(HEK_CTRL, 0xFFFFFFFFu);
+  value = read_reg(HEK_CTRL, &mask, &ok);
+  CHECK(value == 0x0000F71Fu, "CTRL after all ones 0x%08x", value);
+  write_reg(HEK_STEP, 3);
+  value = read_reg(HEK_STEP, &mask, &ok);
+  CHECK(ok && value == 0, "STEP reads 0x%08x", value);
+}
+
+/* an independent PN15 generator, Fibonacci form of x^15 + x^14 + 1 */
+static int pn_reference(unsigned *state) {
+  unsigned s = *state;
+  unsigned bit = ((s >> 14) ^ (s >> 13)) & 1u;
+  if (s == 0) bit = 1;
+  *state = ((s << 1) | bit) & 0x7FFFu;
+  return bit ? 1 : -1;
+}
+
+/* startup with a noise-free echo on the tap grid */
+static void test_startup(int conv_latency) {
+  long long w;
+  long long q0;
+  long long p0;
+  long long sum = 0;
+  long long m;
+  unsigned state = 0x7FFF;
+  int k;
+  int bad = 0;
+  double worst = 0.0;
+  int lag = -1;
+  int best = 0;
+  unsigned tdr;
+  unsigned mask;
+  int ok;
+
+  start_over();
+  latency = conv_latency;
+  offset = 2.3;
+  for (k = 0; k < TAPS; k++) echo[k] = 0.0;
+  echo[0] = 310.25;
+  echo[1] = -150.5;
+  echo[2] = 80.0;
+  echo[3] = 41.75;
+  for (k = 4; k < 40; k++) echo[k] = 30.0 * exp(-0.15 * k) * (k % 2 ? -1.0 : 1.0);
+  echo[150] = -23.5;
+  echo[188] = 12.0;
+
+  run(50);
+  if (conv_latency != 1) write_reg(HEK_CTRL, 0x2000u | ((unsigned)conv_latency << 8));
+  w = cycle;
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (3u << 4));
+  run_until_phase(1, 100);
+  /* QUIET at the first slot start at least two cycles after the write */
+  q0 = last_slot;
+  CHECK(hek_model_phase() == 1, "no QUIET after START");
+  CHECK(cycle >= w + 2 && cycle <= w + 12, "QUIET %lld cycles after the write", cycle - w);
+
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  CHECK(p0 - q0 == 513, "QUIET lasted %lld slots, 8 blocks of 64 pairs give 513", p0 - q0);
+
+  run_until_phase(3, 2000);
+  CHECK(phase_start[3] - p0 == 96, "PROBE lasted %lld slots", phase_start[3] - p0);
+  run_until_phase(4, 400000);
+  CHECK(phase_start[4] - p0 == 96 + 32767, "LOAD began at attempt slot %lld",
+        phase_start[4] - p0);
+
+  /* PN15: the lead-in repeats at the end of the period, which sums to +1 */
+  for (m = 0; m < 96 + 32767; m++) {
+    int expected = pn_reference(&state);
+    if (x_of(p0 + m) != expected) bad++;
+    if (m >= 96) sum += x_of(p0 + m);
+  }
+  CHECK(bad == 0, "%d PN symbols differ from the reference generator", bad);
+  CHECK(sum == 1, "a PN15 period sums to %lld", sum);
+  bad = 0;
+  for (m = 0; m < 96; m++) {
+    if (x_of(p0 + m) != x_of(p0 + m + 32767)) bad++;
+  }
+  CHECK(bad == 0, "%d lead-in symbols differ from the period's end", bad);
+
+  /* load */
+  while (hek_model_loaded_slot() < 0 && cycle < 3000000) run_cycle();
+  CHECK(hek_model_loaded_slot() == conv_latency + 32866, "loaded at attempt slot %lld",
+        hek_model_loaded_slot());
+  bad = 0;
+  for (k = 0; k < TAPS; k++) {
+    double tap = hek_model_tap(k) / 256.0;
+    double error = fabs(tap - echo[k]);
+    if (error > worst) worst = error;
+    if (error > 1.0) bad++;
+  }
+  CHECK(bad == 0, "latency %d: %d taps off by more than 1 LSB", conv_latency, bad);
+  printf("latency %d: worst loaded tap error %.4f LSB, dc %.4f LSB (offset %.2f)\n",
+         conv_latency, worst, hek_model_dc() / 256.0, offset);
+  CHECK(fabs(hek_model_dc() / 256.0 - offset) < 0.02, "dc seed %.4f LSB",
+        hek_model_dc() / 256.0);
+  /* TDR: largest magnitude from tap 8 on, lowest index on a tie, on the loaded taps */
+  for (k = 8; k < TAPS; k++) {
+    int value = hek_model_tap(k);
+    if (lag < 0 || abs(value) > abs(best)) {
+      lag = k;
+      best = value;
+    }
+  }
+  bad = 0;
+  for (k = 0; k < TAPS; k++) {
+    if (fabs(hek_twin_tap(k) - echo[k]) > 0.02) bad++;
+  }
+  CHECK(bad == 0, "%d twin taps off by more than 0.02 LSB", bad);
+  CHECK(hek_twin_phase() == hek_model_phase() && hek_twin_slot() == hek_model_slot(),
+        "twin schedule differs from the model");
+
+  /* ERLE over the first 256 filter pairs */
+  while (last_slot < phase_start[2] + conv_latency + 32891) run_cycle();
+  hek_model_erle_start();
+  hek_twin_measure_start();
+  while (last_slot < phase_start[2] + conv_latency + 32891 + 256) run_cycle();
+  printf("latency %d: initial ERLE %.2f dB, twin %.2f dB\n", conv_latency, hek_model_erle_db(),
+         hek_twin_erle_db());
+  CHECK(hek_model_erle_db() >= 45.0, "initial ERLE %.2f dB", hek_model_erle_db());
+  CHECK(hek_twin_erle_db() >= hek_model_erle_db(), "twin ERLE below the model's");
+
+  tdr = read_reg(HEK_TDR, &mask, &ok);
+  CHECK(mask == 0xFFFFFFFFu && (int)(tdr & 0xFF) == lag && ((int)tdr >> 12) == best,
+        "TDR 0x%08x, expected lag %d amplitude %d", tdr, lag, best);
+  CHECK(events[4] == 1, "TDR_DONE events %lld", events[4]);
+
+  /* residual check passes on a clean line and CONVERGE follows */
+  run_until_phase(5, 3000 * 12);
+  CHECK(hek_model_phase() == 5, "no CONVERGE, phase %d", hek_model_phase());
+  CHECK(phase_start[5] - p0 == conv_latency + 32891 + 1024 + 1025,
+        "CONVERGE at attempt slot %lld", phase_start[5] - p0);
+}
+
+/* update cycles per slot length, and the head index */
+static void test_lms_slots(void) {
+  long long first;
+  int head = 0;
+  int lengths[12] = {10, 10, 9, 10, 11, 9, 9, 10, 11, 10, 9, 10};
+  int i;
+  int k;
+  start_over();
+  offset = 1.0;
+  echo[0] = 200.0;
+  echo[5] = -90.0;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(4, 4000000);
+  first = phase_start[2] + 1 + 32891;
+  while (last_slot < first + 5) run_cycle();
+  noise = 40.0;
+  while (last_slot < first + 6) run_cycle();
+  /* the LMS slots so far were all 10 cycles long */
+  head = (int)(((last_slot - (first + 1)) * 2) % 8);
+  for (i = 0; i < 12; i++) {
+    int before[TAPS];
+    int changed = 0;
+    int wrong = 0;
+    long long slot = last_slot;
+    int updates = lengths[i] == 9 ? 1 : 2;
+    for (k = 0; k < TAPS; k++) before[k] = hek_model_tap(k);
+    next_pair_delta = lengths[i] - 10;
+    while (last_slot == slot) run_cycle();
+    for (k = 0; k < TAPS; k++) {
+      int w = k % 8;
+      int expected = (w == head) || (updates == 2 && w == (head + 1) % 8);
+      int moved = hek_model_tap(k) != before[k];
+      if (moved) changed++;
+      if (moved != expected) wrong++;
+    }
+    CHECK(changed == 24 * updates && wrong == 0,
+          "%d-cycle slot changed %d coefficients (%d off the head words)", lengths[i], changed,
+          wrong);
+    head = (head + updates) % 8;
+  }
+  CHECK(events[6] == 0, "slot lengths 9 to 11 raised STROBE_ERR");
+}
+
+/* strobe loss, START and STOP without slots */
+static void test_strobe_loss(void) {
+  long long stop;
+  long long w;
+  start_over();
+  run(40);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(1, 100);
+  run(200);
+  strobes_on = 0;
+  stop = next_strobe;
+  while (hek_model_phase() == 1 && cycle < stop + 100) run_cycle();
+  /* the first strobe-less cycle is stop, FAIL shows 32 cycles later */
+  CHECK(cycle == stop - 5 + 33, "FAIL %lld cycles after the last strobe", cycle - (stop - 5));
+  CHECK(hek_model_phase() == 8 && hek_model_cause() == 5, "phase %d cause %d",
+        hek_model_phase(), hek_model_cause());
+  CHECK(events[3] == 1, "FAILED events %lld", events[3]);
+
+  /* START without strobes acts 12 cycles after the write */
+  w = cycle;
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  while (hek_model_phase() == 8 && cycle < w + 50) run_cycle();
+  CHECK(cycle == w + 12, "START took %lld cycles", cycle - w);
+  CHECK(hek_model_cause() == 0, "START did not clear the cause");
+  while (hek_model_phase() == 1 && cycle < w + 100) run_cycle();
+  CHECK(cycle == w + 12 + 32, "second strobe loss after %lld cycles", cycle - w - 12);
+
+  /* STOP wins over START in one write */
+  w = cycle;
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | HEK_TRAIN_STOP_MASK);
+  run(20);
+  CHECK(hek_model_phase() == 0, "START and STOP together gave phase %d", hek_model_phase());
+}
+
+/* spacing checks: an extra strobe fails the attempt at the next slot start */
+static void test_spacing(void) {
+  long long slot;
+  start_over();
+  run(40);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(1, 100);
+  run(300);
+  next_pair_delta = 3;
+  slot = last_slot;
+  while (last_slot == slot) run_cycle();
+  while (last_slot == slot + 1) run_cycle();
+  CHECK(events[6] >= 1, "no STROBE_ERR for an 8-cycle gap");
+  CHECK(hek_model_phase() == 7 && hek_model_cause() == 6,
+        "spacing violation in QUIET gave phase %d cause %d", hek_model_phase(),
+        hek_model_cause());
+  CHECK(hek_model_retries_left() == 0, "retries left %d", hek_model_retries_left());
+}
+
+/* BACKOFF length from the LFSR, and the retry count */
+static unsigned lfsr_reference(unsigned b) {
+  unsigned bit = ((b >> 15) ^ (b >> 14) ^ (b >> 12) ^ (b >> 3)) & 1u;
+  if (b == 0) bit = 1;
+  return ((b << 1) | bit) & 0xFFFFu;
+}
+
+static void test_backoff(void) {
+  long long q0;
+  long long fail_slot;
+  long long s;
+  unsigned b = 0xACE1u;
+  long long length;
+  start_over();
+  far_on = 1;
+  run(40);
+  write_reg(HEK_QUIET, 0x01080010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (2u << 4));
+  run_until_phase(1, 100);
+  q0 = last_slot;
+  run_until_phase(7, 20000 * 10);
+  fail_slot = last_slot;
+  CHECK(fail_slot - q0 == 1024, "BUSY after %lld slots of QUIET", fail_slot - q0);
+  CHECK(hek_model_cause() == 1 && hek_model_retries_left() == 1, "cause %d retries %d",
+        hek_model_cause(), hek_model_retries_left());
+  /* one advance at every slot start before the failing one */
+  for (s = 1; s < fail_slot; s++) b = lfsr_reference(b);
+  length = (long long)(b & 15u) * 64 + 1;
+  run_until_phase(1, 2000 * 12);
+  CHECK(last_slot - fail_slot == length, "BACKOFF lasted %lld slots, LFSR gives %lld",
+        last_slot - fail_slot, length);
+  run_until_phase(7, 20000 * 10);
+  run_until_phase(1, 2000 * 12);
+  run_until_phase(8, 20000 * 10);
+  CHECK(hek_model_phase() == 8 && events[2] == 3 && events[3] == 1,
+        "phase %d after the retries, %lld failed attempts", hek_model_phase(), events[2]);
+}
+
+/* equalizer input and the first symbols, before any update lands */
+static void test_equalizer_start(void) {
+  int i;
+  int bad = 0;
+  start_over();
+  offset = 1.0;
+  echo[0] = 100.0;
+  run(40);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_RESID, 0x0070FFFFu);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(4, 4000000);
+  far_on = 1;
+  far_amplitude = 100.0;
+  keep_eq = 1;
+  run_until_phase(5, 400000);
+  run(10 * 10);
+  CHECK(eqin_count >= 20 && ffe_count >= 6 && slicer_count >= 6, "eq streams %d %d %d",
+        eqin_count, ffe_count, slicer_count);
+  /* AGC_INIT 16 is shift 2, mantissa 0: r = res >>> 6 */
+  for (i = 0; i < eqin_count && i < 20; i++) {
+    long long expected = (long long)floor(resid_value[i] / 64.0);
+    if (expected > 2047) expected = 2047;
+    if (expected < -2048) expected = -2048;
+    if (eqin_value[i] != expected) bad++;
+  }
+  CHECK(bad == 0, "%d equalizer inputs differ from res >>> 6", bad);
+  /* unit main tap 2 gives z[m] = r[m - 1][1] until the first update lands */
+  for (i = 0; i < 3; i++) {
+    long long expected = 0;
+    int e;
+    for (e = 0; e < eqin_count; e++) {
+      if (eqin_index[e] == ffe_index[i] - 1 && eqin_phase[e] == 1) expected = eqin_value[e];
+    }
+    CHECK(ffe_value[i] == expected, "z of symbol %d is %lld, r[m-1][1] is %lld", i,
+          ffe_value[i], expected);
+    CHECK(slicer_q[i] == 16 * ffe_value[i], "q of symbol %d", i);
+    CHECK(slicer_d[i] == (slicer_q[i] > 4096 ? 1 : (slicer_q[i] < -4096 ? -1 : 0)),
+          "d of symbol %d", i);
+    CHECK(slicer_err[i] == slicer_q[i] - 8192 * slicer_d[i], "err of symbol %d", i);
+  }
+  CHECK(tx_requests > 0, "no TX request in CONVERGE");
+}
+
+/* manual step in slot cycle 2 of the next slot */
+static void test_step(void) {
+  long long slot;
+  start_over();
+  run(100);
+  slot = last_slot;
+  write_reg(HEK_STEP, 3);
+  run(30);
+  CHECK(steps == 1 && step_slot == slot + 1, "%lld steps, in slot %lld after %lld", steps,
+        step_slot, slot);
+}
+
+/* W1C against an event in the same cycle */
+static void test_irq(void) {
+  unsigned mask;
+  unsigned value;
+  start_over();
+  run(40);
+  write_reg(HEK_IRQ_ENABLE, 0xFF);
+  pcs_symbol = -2;
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run(100);
+  value = read_reg(HEK_IRQ_STATUS, &mask, NULL);
+  CHECK(value == 0 && hek_model_irq() == 0, "status 0x%08x before any event", value);
+  write_reg(HEK_IRQ_STATUS, 0xFF);
+  value = read_reg(HEK_IRQ_STATUS, &mask, NULL);
+  CHECK(value == 0, "W1C of clear bits left 0x%08x", value);
+}
+
+/* a far end that starts at CONVERGE: DATA entry and decisions against the sent symbols */
+static void test_link(void) {
+  long long converge;
+  long long data;
+  long long delay;
+  long long best_delay = -1;
+  long long errors = 0;
+  long long i;
+  start_over();
+  offset = -1.5;
+  echo[0] = 150.0;
+  echo[1] = -60.0;
+  echo[9] = 20.0;
+  noise = 2.0;
+  run(40);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(5, 4000000);
+  converge = last_slot;
+  far_on = 2;
+  far_amplitude = 128.0;
+  hek_twin_measure_start();
+  run_until_phase(6, 60000 * 10);
+  data = last_slot;
+  CHECK(hek_model_phase() == 6, "no DATA, phase %d cause %d", hek_model_phase(),
+        hek_model_cause());
+  printf("DATA %lld slots after CONVERGE, mse %d\n", data - converge, hek_model_mse());
+  /* the earliest DATA entry: a full activity window, then 2^HOLD_EXP good symbols, then 3 slots */
+  CHECK(data - converge >= 256 + 1024 - 1 + 3, "DATA after only %lld slots", data - converge);
+  run(20000 * 10);
+  CHECK(got_count > 19000, "%lld decisions delivered", got_count);
+  for (delay = 0; delay < 3000 && best_delay < 0; delay++) {
+    int match = 1;
+    for (i = 0; i < 64 && match; i++) {
+      if (delay + i >= far_count || far_sent[delay + i] != got[i]) match = 0;
+    }
+    if (match) best_delay = delay;
+  }
+  CHECK(best_delay >= 0, "decisions match no stretch of far-end symbols");
+  for (i = 0; best_delay >= 0 && i < got_count && best_delay + i < far_count; i++) {
+    if (far_sent[best_delay + i] != got[i]) errors++;
+  }
+  CHECK(errors == 0, "%lld symbol errors in %lld decisions", errors, got_count);
+  printf("link: %lld decisions, %lld errors, twin slicer SNR %.2f dB, mse %d\n", got_count,
+         errors, hek_twin_snr_db(), hek_model_mse());
+}
+
+int main(void) {
+  test_reset_values();
+  test_step();
+  test_irq();
+  test_strobe_loss();
+  test_spacing();
+  test_backoff();
+  test_startup(1);
+  test_startup(0);
+  test_startup(7);
+  test_lms_slots();
+  test_equalizer_start();
+  test_link();
+  printf("%d checks, %d failures\n", checks, failures);
+  return failures != 0;
+}
