@@ -149,7 +149,9 @@ cycle, a slot of 10 or 11 has two, and slot cycle 10 is idle.
 
 Pairing starts at reset and again at every entry to QUIET, where the next strobe is
 phase 0. Because QUIET is entered at a slot boundary when strobes run, this only
-matters after the strobes have stopped.
+matters after the strobes have stopped. The block cannot tell the ADC's two phases
+apart, so after an extra or missing strobe the pairing stays shifted by one sample.
+The correlation then simply loads every tap one position over.
 
 Strobe checks run in every phase except IDLE and FAIL. The first strobe seen after
 entering a checked phase from IDLE or FAIL arms the gap check, and the first
@@ -349,7 +351,7 @@ Gears
 The EC, FFE and DFE each have three gears in a register, each eight bits
 {DUR[3:0], SHIFT[3:0]}. For a pair or symbol m of CONVERGE or DATA, with m_c the
 first CONVERGE slot, gear 0 applies while m - m_c < 2^DUR0, then gear 1 while
-m - m_c < 2^DUR0 + 2^DUR1, then gear 2 for good. Every LMS update uses the gear of
+m - m_c < 2^DUR0 + 2^DUR1, then gear 2 for good (the age counters saturate). Every LMS update uses the gear of
 the pair whose error drives it. Pairs of LOAD use the residual check shift
 ``CHECK_SHIFT`` for the EC.
 
@@ -512,8 +514,13 @@ START, STOP and retrain
 
 START reloads the retry count from ``RETRIES`` and clears the cause. START in any
 phase enters QUIET, STOP enters IDLE, and STOP wins when both are written together.
-A START or STOP takes effect at the next slot start, or 12 cycles after the cycle
-in which the write completes when no slot starts before that. Every write of
+A START or STOP takes effect at the first slot start at least two cycles after
+the cycle in which the write completes, or 12 cycles after that cycle when no slot
+starts before that. When several transitions fall on one slot start, STOP comes
+first, then START, then a spacing violation, then the phase's own transitions
+(DATA entry wins over the CONVERGE timeout, a finished quiet window over the QUIET
+timeout). Strobe loss is not a failed attempt: it uses no retry and sets FAILED
+only. Every write of
 ``HEK_TRAIN`` also writes RETRIES, which is used at the next START. A START from DATA is a retrain: decisions stop at
 that boundary and QUIET begins. The phase machine's timers count slots, so a phase
 that waits on slots ends only through strobe loss, START or STOP when strobes stop.
