@@ -333,9 +333,14 @@ Filter and LMS
 A filter slot is a slot from L + 32891 of the attempt on while the phase is LOAD,
 CONVERGE or DATA. In every other slot est is zero. Slot s runs LMS when s and s - 1
 are both filter slots and ``EC_FREEZE`` is clear. The error is the residual of pair
-s - 1, scaled by the gear g of that pair:
+s - 1, scaled by the step shift k of that pair:
 
-    g_p = sat28((res[s-1][p] * 256) >>> shift(g))
+    g_p = sat28((res[s-1][p] * 256) >>> k)
+
+For a LOAD pair k is ``CHECK_SHIFT``, so the step is 2^-k. For a CONVERGE or DATA
+pair k is the gear's SHIFT + 8 (8 to 23). The far end transmits in those phases and
+its whole signal is in the residual, so the step must be near 2^-20 to keep the
+excess error some 45 dB below the far end's power.
 
 and update cycle u changes every lane's head word, tap k = 8l + w with
 w = (h + u) mod 8:
@@ -376,7 +381,10 @@ take phase-1 samples and odd taps phase-0 samples.
 The taps used for z[m] include the updates driven by err[k] for k <= m - 3. The
 update driven by err[k] (unless ``FFE_FREEZE``) is
 
-    f[i] = sat20(f[i] - sgn(err[k]) * (u[k][i] >>> shift))
+    f[i] = sat20(f[i] - sgn(err[k]) * sgn(u[k][i]) * (abs(u[k][i]) >> shift))
+
+The step is truncated towards zero, because a floor would bias every tap whose
+input is often negative while the error sign correlates with it.
 
 DFE, slicer and MSE
 ~~~~~~~~~~~~~~~~~~~
@@ -576,7 +584,7 @@ return 0. Unused bits read 0 and ignore writes.
      - RW
      - [0] ROLE (0 master, 1 slave) (0), [1] EC_FREEZE (0), [2] FFE_FREEZE (0),
        [3] DFE_FREEZE (0), [4] TIMING_FREEZE (0), [10:8] CONV_LATENCY (1),
-       [15:12] FFE_MAIN (2)
+       [15:12] FFE_MAIN (3)
    * - 0x08
      - ``HEK_TRAIN``
      - RW
@@ -629,11 +637,11 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x38
      - ``HEK_EC_GEAR``
      - RW
-     - [7:0] gear 0 (0xA9), [15:8] gear 1 (0xCB), [23:16] gear 2 (0x0D)
+     - [7:0] gear 0 (0xAB), [15:8] gear 1 (0xCC), [23:16] gear 2 (0x0D)
    * - 0x3C
      - ``HEK_FFE_GEAR``
      - RW
-     - [7:0] gear 0 (0xA6), [15:8] gear 1 (0xC8), [23:16] gear 2 (0x0A)
+     - [7:0] gear 0 (0xA2), [15:8] gear 1 (0xC4), [23:16] gear 2 (0x06)
    * - 0x40
      - ``HEK_DFE_GEAR``
      - RW
@@ -641,7 +649,7 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x44
      - ``HEK_TIMING``
      - RW
-     - [3:0] KP_SHIFT (6), [11:8] KI_SHIFT (14)
+     - [3:0] KP_SHIFT (6), [11:8] KI_SHIFT (10)
    * - 0x48
      - ``HEK_STEP``
      - WO
@@ -649,7 +657,7 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x4C
      - ``HEK_AGC``
      - RW
-     - [5:0] AGC_INIT (16), [15:8] AGC_BLOCKS (64), [25:16] AGC_TARGET (300)
+     - [5:0] AGC_INIT (16), [15:8] AGC_BLOCKS (64), [25:16] AGC_TARGET (500)
    * - 0x50
      - ``HEK_AGC_DC``
      - RO

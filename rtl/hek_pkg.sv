@@ -308,8 +308,8 @@ package hek_pkg;
   localparam logic [31:0] IdValue = 32'h4845_4B01;
 
   // reset values
-  localparam hek_gears_t EcGearsReset = '{g2: 8'h0D, g1: 8'hCB, g0: 8'hA9};
-  localparam hek_gears_t FfeGearsReset = '{g2: 8'h0A, g1: 8'hC8, g0: 8'hA6};
+  localparam hek_gears_t EcGearsReset = '{g2: 8'h0D, g1: 8'hCC, g0: 8'hAB};
+  localparam hek_gears_t FfeGearsReset = '{g2: 8'h06, g1: 8'hC4, g0: 8'hA2};
   localparam hek_gears_t DfeGearsReset = '{g2: 8'h06, g1: 8'hC4, g0: 8'hA2};
 
   localparam hek_cfg_t CfgReset = '{
@@ -319,7 +319,7 @@ package hek_pkg;
     dfe_freeze: 1'b0,
     timing_freeze: 1'b0,
     conv_latency: 3'd1,
-    ffe_main: 4'd2,
+    ffe_main: 4'd3,
     retries: 2'd3,
     tdr_start: 8'd8,
     quiet_thr: 16'd16,
@@ -341,10 +341,10 @@ package hek_pkg;
     ffe_gears: FfeGearsReset,
     dfe_gears: DfeGearsReset,
     kp_shift: 4'd6,
-    ki_shift: 4'd14,
+    ki_shift: 4'd10,
     agc_init: 6'd16,
     agc_blocks: 8'd64,
-    agc_target: 10'd300,
+    agc_target: 10'd500,
     pn_seed: 15'h7FFF,
     dc_shift: 4'd12
   };

@@ -141,7 +141,9 @@ void hek_m_eq_slot(struct hek_model *m) {
       int shift = hek_m_gear_shift(m->ffe_gear, age);
       for (i = 0; i < HEK_FFE_TAPS; i++) {
         int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
-        set_ffe(m, i, (int32_t)hek_sat((int64_t)m->ffe[i] - sign * hek_asr(u, shift), 20));
+        int32_t step = (u < 0 ? -u : u) >> shift;
+        /* truncated towards zero, as the specification requires */
+        set_ffe(m, i, (int32_t)hek_sat((int64_t)m->ffe[i] - sign * (u < 0 ? -step : step), 20));
       }
     }
     if (!(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {

@@ -232,7 +232,7 @@ void hek_m_lms_cycle(struct hek_model *m) {
   if (m->lms_tag == PH_LOAD) {
     shift = (int)hek_field(m->resid, HEK_RESID_CHECK_SHIFT_MASK, HEK_RESID_CHECK_SHIFT_SHIFT);
   } else {
-    shift = hek_m_gear_shift(m->ec_gear, (s - 1) - m->converge_slot);
+    shift = hek_m_gear_shift(m->ec_gear, (s - 1) - m->converge_slot) + 8;
   }
   g[0] = hek_sat(hek_asr((int64_t)m->lms_res[0] * 256, shift), 28);
   g[1] = hek_sat(hek_asr((int64_t)m->lms_res[1] * 256, shift), 28);

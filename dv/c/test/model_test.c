@@ -256,11 +256,11 @@ static void test_reset_values(void) {
     unsigned addr;
     unsigned value;
   } table[] = {
-      {0x00, 0x48454B01u}, {0x04, 0x00002100u}, {0x08, 0x00000030u}, {0x10, 0},
+      {0x00, 0x48454B01u}, {0x04, 0x00003100u}, {0x08, 0x00000030u}, {0x10, 0},
       {0x14, 0},           {0x18, 0x000000FFu}, {0x1C, 8},           {0x20, 0x40080010u},
       {0x24, 0x007A0040u}, {0x28, 16},          {0x2C, 0x00400A30u}, {0x30, 0x40001000u},
-      {0x34, 0x4004ACE1u}, {0x38, 0x000DCBA9u}, {0x3C, 0x000AC8A6u}, {0x40, 0x0006C4A2u},
-      {0x44, 0x00000E06u}, {0x48, 0},           {0x4C, 0x012C4010u}, {0x58, 0x7FFFu},
+      {0x34, 0x4004ACE1u}, {0x38, 0x000DCCABu}, {0x3C, 0x0006C4A2u}, {0x40, 0x0006C4A2u},
+      {0x44, 0x00000A06u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x58, 0x7FFFu},
       {0x5C, 0},           {0x64, 12},
   };
   size_t i;
@@ -566,6 +566,8 @@ static void test_equalizer_start(void) {
   run(40);
   write_reg(HEK_QUIET, 0x40010010u);
   write_reg(HEK_RESID, 0x0070FFFFu);
+  write_reg(HEK_CTRL, 0x00002100u); /* main tap 2: this far end peaks on phase 1 */
+  write_reg(HEK_AGC, 0x012C4010u);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   run_until_phase(4, 4000000);
   far_on = 1;
@@ -646,6 +648,8 @@ static void test_link(void) {
   noise = 2.0;
   run(40);
   write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_CTRL, 0x00002100u); /* main tap 2: this far end peaks on phase 1 */
+  write_reg(HEK_AGC, 0x012C4010u);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   run_until_phase(5, 4000000);
   converge = last_slot;
