@@ -299,3 +299,147 @@ double hek_twin_tap(int k) {
   if (k < 0 || k >= HEK_TAPS) return 0.0;
   return the_twin()->word[k];
 }
+
+/* slicer, taps */
+
+int hek_twin_slicer(long long n, double *q, int *d) {
+  struct hek_twin *t = the_twin();
+  if (!t->eq_active || n < t->eq_first || n > t->eq_last || n <= t->eq_last - HEK_EQ_RING) return 0;
+  if (d != NULL) *d = t->d_ring[ring(n)];
+  if (q != NULL) *q = 16.0 * (t->err_ring[ring(n)] + 512.0 * t->d_ring[ring(n)]);
+  return 1;
+}
+
+double hek_twin_ffe_tap(int i) {
+  if (i < 0 || i >= HEK_FFE_TAPS) return 0.0;
+  return the_twin()->ffe[i];
+}
+
+double hek_twin_dfe_tap(int i) {
+  if (i < 0 || i >= HEK_DFE_TAPS) return 0.0;
+  return the_twin()->dfe[i + 1];
+}
+
+/* Slave-mode timing loop, built in the twin only. The wrappers below stand in
+   for the plain hooks while the loop or the symmetric FFE update is on, so
+   the twin without them is unchanged. */
+static struct {
+  int loop_on;
+  int symmetric_pairs;
+  long long hold_symbols;
+  double integ;
+  double pacc;
+  int pending;
+  long long later;
+  long long earlier;
+  double ffe_before[HEK_FFE_TAPS];
+} timing;
+
+#define HEK_TWIN_PACC_LIMIT 4194304.0
+
+static int timing_active(const struct hek_model *m) {
+  return timing.loop_on && m->role == 1 && !(m->ctrl & HEK_CTRL_TIMING_FREEZE_MASK) &&
+         hek_m_eq_phase(m->phase);
+}
+
+/* We drop the antisymmetric part of every FFE update over the pairs of taps
+   around the main tap, so the equalizer cannot absorb a timing offset there. */
+static void timing_slot_start(struct hek_model *m, void *user) {
+  struct hek_twin *t = user;
+  int main_tap = (int)hek_field(m->ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
+  int k;
+  memcpy(timing.ffe_before, t->ffe, sizeof(timing.ffe_before));
+  on_slot_start(m, user);
+  if (!t->eq_active) return;
+  for (k = 1; k <= timing.symmetric_pairs; k++) {
+    int late = main_tap + k;
+    int early = main_tap - k;
+    double odd;
+    if (early < 0 || late >= HEK_FFE_TAPS) break;
+    odd = 0.5 * ((t->ffe[late] - timing.ffe_before[late]) - (t->ffe[early] - timing.ffe_before[early]));
+    t->ffe[late] -= odd;
+    t->ffe[early] += odd;
+  }
+}
+
+/* Mueller-Muller detector and second-order loop on the slicer output in q units */
+static void timing_pair_done(struct hek_model *m, void *user, long long n, int tag) {
+  struct hek_twin *t = user;
+  int kp = (int)hek_field(m->timing, HEK_TIMING_KP_SHIFT_MASK, HEK_TIMING_KP_SHIFT_SHIFT);
+  int ki = (int)hek_field(m->timing, HEK_TIMING_KI_SHIFT_MASK, HEK_TIMING_KI_SHIFT_SHIFT);
+  double q_now;
+  double q_before = 0.0;
+  int d_now;
+  int d_before = 0;
+  double u;
+  on_pair_done(m, user, n, tag);
+  if (!timing_active(m) || !hek_m_eq_phase(tag) || t->eq_last != n) return;
+  if (n - t->eq_first < timing.hold_symbols) return;
+  d_now = t->d_ring[ring(n)];
+  q_now = 16.0 * (t->err_ring[ring(n)] + 512.0 * d_now);
+  if (n - 1 >= t->eq_first) {
+    d_before = t->d_ring[ring(n - 1)];
+    q_before = 16.0 * (t->err_ring[ring(n - 1)] + 512.0 * d_before);
+  }
+  u = d_before * q_now - d_now * q_before;
+  if (timing.loop_on < 0) u = -u;
+  timing.integ += ldexp(u, -ki);
+  timing.pacc += ldexp(u, -kp) + timing.integ;
+  if (timing.pacc >= HEK_TWIN_PACC_LIMIT) {
+    timing.pacc -= HEK_TWIN_PACC_LIMIT;
+    timing.pending = 1;
+  } else if (timing.pacc <= -HEK_TWIN_PACC_LIMIT) {
+    timing.pacc += HEK_TWIN_PACC_LIMIT;
+    timing.pending = -1;
+  }
+}
+
+static void timing_converge_start(struct hek_model *m, void *user) {
+  on_converge_start(m, user);
+  timing.integ = 0.0;
+  timing.pacc = 0.0;
+  timing.pending = 0;
+}
+
+void hek_twin_timing_config(int loop_on, int symmetric_pairs, long long hold_symbols) {
+  struct hek_twin *t = the_twin();
+  int wrap = loop_on || symmetric_pairs > 0;
+  timing.loop_on = loop_on;
+  timing.symmetric_pairs = symmetric_pairs;
+  timing.hold_symbols = hold_symbols;
+  timing.integ = 0.0;
+  timing.pacc = 0.0;
+  timing.pending = 0;
+  timing.later = 0;
+  timing.earlier = 0;
+  t->schedule.hooks.slot_start = wrap ? timing_slot_start : on_slot_start;
+  t->schedule.hooks.pair_done = wrap ? timing_pair_done : on_pair_done;
+  t->schedule.hooks.converge_start = wrap ? timing_converge_start : on_converge_start;
+}
+
+/* A due step goes out in slot cycle 2, at most one per slot. */
+void hek_twin_cycle_step(int adc_strobe, int adc_data, int pcs_symbol, int *pi_step, int *pi_dir) {
+  struct hek_twin *t = the_twin();
+  int step_cycle = t->schedule.slot_running && t->schedule.slot_cycle == 2;
+  hek_m_cycle(&t->schedule, adc_strobe, adc_data, pcs_symbol);
+  *pi_step = 0;
+  *pi_dir = 0;
+  if (!timing_active(&t->schedule)) timing.pending = 0;
+  if (step_cycle && timing.pending != 0) {
+    *pi_step = 1;
+    *pi_dir = timing.pending < 0;
+    if (timing.pending > 0) {
+      timing.later++;
+    } else {
+      timing.earlier++;
+    }
+    timing.pending = 0;
+  }
+}
+
+void hek_twin_timing_state(double *integ, double *pacc, long long *later, long long *earlier) {
+  if (integ != NULL) *integ = timing.integ;
+  if (pacc != NULL) *pacc = timing.pacc;
+  if (later != NULL) *later = timing.later;
+  if (earlier != NULL) *earlier = timing.earlier;
+}

@@ -22,6 +22,25 @@ int hek_twin_phase(void);
 long long hek_twin_slot(void);
 double hek_twin_tap(int k);
 
+/* slicer output of symbol n in q units while it is among the last 128 (1),
+   else 0 */
+int hek_twin_slicer(long long n, double *q, int *d);
+
+/* FFE tap i (1.0 is the unit tap), DFE readback index i (b[i + 1], r units) */
+double hek_twin_ffe_tap(int i);
+double hek_twin_dfe_tap(int i);
+
+/* Slave-mode timing loop of the twin (not in the reference model). Call after
+ * hek_twin_reset. loop_on runs the Mueller-Muller loop in CONVERGE and DATA
+ * when ROLE is 1 and TIMING_FREEZE is clear, from hold_symbols after the
+ * first CONVERGE slot (loop_on < 0 inverts the detector, for the study);
+ * symmetric_pairs > 0 removes the antisymmetric part of
+ * each FFE update over that many tap pairs around FFE_MAIN. Drive the twin
+ * with hek_twin_cycle_step, which also returns its pi_step and pi_dir. */
+void hek_twin_timing_config(int loop_on, int symmetric_pairs, long long hold_symbols);
+void hek_twin_cycle_step(int adc_strobe, int adc_data, int pcs_symbol, int *pi_step, int *pi_dir);
+void hek_twin_timing_state(double *integ, double *pacc, long long *later, long long *earlier);
+
 #ifdef __cplusplus
 }
 #endif

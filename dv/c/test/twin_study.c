@@ -1,0 +1,722 @@
+/* Closed-loop convergence study of the reference model and the double-precision twin. */
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "hek_channel.h"
+#include "hek_model.h"
+#include "hek_regs.h"
+#include "hek_twin.h"
+
+#define TAPS 192
+#define SPAN 96
+#define X_RING 1024
+#define PROBE_END 32863
+#define FILTER_FIRST 32891
+#define LIVE_PAIRS 256
+#define MAX_WRITES 32
+#define MAX_SYMBOLS (1 << 20)
+#define SYNC_SYMBOLS 2048
+#define DELAY_MIN (-16)
+#define DELAY_MAX 600
+#define SLICER_LEVEL 8192.0
+#define CYCLES_PER_SYMBOL 10
+#define CONVERGE_LIMIT 200000
+#define PULSE_LAGS 64
+
+enum study { STUDY_PROBE_INIT, STUDY_MASTER, STUDY_SLAVE };
+
+struct reg_write {
+  unsigned addr;
+  unsigned data;
+};
+
+static struct {
+  enum study study;
+  const char *study_name;
+  char cable_path[512];
+  const char *cable_name;
+  double ppm;
+  int seed;
+  long long symbols;
+  long long window;
+  double noise_db;
+  int loop;
+  int symmetric;
+  long long hold;
+  long long trace;
+  int pulse;
+  struct reg_write writes[MAX_WRITES];
+  int write_count;
+  unsigned ctrl;
+} opt;
+
+static struct {
+  long long cycle;
+  int adc_strobe;
+  int adc_data;
+  double echo;
+  double far;
+  int pcs_symbol;
+  uint64_t rng;
+  int x[X_RING];
+  int latency;
+
+  long long probe_slot;
+  long long filter_slot;
+  long long converge_slot;
+  long long data_slot;
+  long long end_slot;
+  int phase;
+  int done;
+
+  /* initial ERLE on the taps as loaded, frozen */
+  int snapshot;
+  double model_tap[TAPS];
+  double twin_tap[TAPS];
+  double snap_echo;
+  double snap_model_error;
+  double snap_twin_error;
+  long long snap_samples;
+  double live_model;
+  double live_twin;
+
+  /* converged ERLE */
+  int erle_on;
+  double erle_model;
+  double erle_twin;
+
+  /* decisions and slicer errors from the first CONVERGE slot */
+  signed char *d_model;
+  signed char *d_twin;
+  float *e_model;
+  float *e_twin;
+  long long last_symbol;
+
+  /* twin DATA criterion, followed in the driver */
+  double twin_mse;
+  int twin_activity;
+  int twin_window_done;
+  int twin_window_active;
+  long long twin_hold;
+  long long twin_data_slot;
+
+  /* far-end response at our sampling instants, by symbol lag and phase */
+  double pulse[PULSE_LAGS][2];
+  long long pulse_samples[2];
+} sim;
+
+/* options */
+
+static const struct {
+  const char *name;
+  unsigned addr;
+} reg_names[] = {
+    {"CTRL", HEK_CTRL},         {"TDR_START", HEK_TDR_START}, {"QUIET", HEK_QUIET},
+    {"RESID", HEK_RESID},       {"CLIP", HEK_CLIP},           {"CONVERGE", HEK_CONVERGE},
+    {"MSE_THR", HEK_MSE_THR},   {"BACKOFF", HEK_BACKOFF},     {"EC_GEAR", HEK_EC_GEAR},
+    {"FFE_GEAR", HEK_FFE_GEAR}, {"DFE_GEAR", HEK_DFE_GEAR},   {"TIMING", HEK_TIMING},
+    {"AGC", HEK_AGC},           {"PN_SEED", HEK_PN_SEED},     {"DC_CFG", HEK_DC_CFG},
+};
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: twin_study --test probe_init|master|slave --cable NAME|PATH [--ppm X]\n"
+          "  [--seed N] [--symbols N] [--window N] [--noise-db X] [--write REG=VALUE]...\n"
+          "  [--loop 0|1] [--symmetric PAIRS] [--hold N] [--trace N] [--pulse 0|1] [--cases DIR]\n"
+          "REG is a register name (EC_GEAR, FFE_GEAR, CTRL, ...) or a byte offset.\n");
+  exit(2);
+}
+
+static int parse_write(const char *text, struct reg_write *w) {
+  const char *equal = strchr(text, '=');
+  char name[32];
+  size_t length;
+  size_t i;
+  char *end;
+  if (equal == NULL || equal == text) return -1;
+  length = (size_t)(equal - text);
+  if (length >= sizeof(name)) return -1;
+  memcpy(name, text, length);
+  name[length] = '\0';
+  w->data = (unsigned)strtoul(equal + 1, &end, 0);
+  if (*end != '\0' || end == equal + 1) return -1;
+  for (i = 0; i < sizeof(reg_names) / sizeof(reg_names[0]); i++) {
+    if (strcmp(name, reg_names[i].name) == 0) {
+      w->addr = reg_names[i].addr;
+      return 0;
+    }
+  }
+  w->addr = (unsigned)strtoul(name, &end, 0);
+  return *end == '\0' ? 0 : -1;
+}
+
+static void parse_options(int argc, char **argv) {
+  const char *cases = "dv/tests/cases";
+  const char *cable = "c1000";
+  int i;
+  opt.study = STUDY_PROBE_INIT;
+  opt.study_name = "probe_init";
+  opt.seed = 1;
+  opt.symbols = -1;
+  opt.window = 4096;
+  opt.noise_db = -60.0;
+  opt.trace = 0;
+  opt.ctrl = HEK_CTRL_RESET;
+  for (i = 1; i < argc; i++) {
+    const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+    if (value == NULL) usage();
+    if (strcmp(argv[i], "--test") == 0) {
+      opt.study_name = value;
+      if (strcmp(value, "probe_init") == 0) {
+        opt.study = STUDY_PROBE_INIT;
+      } else if (strcmp(value, "master") == 0) {
+        opt.study = STUDY_MASTER;
+      } else if (strcmp(value, "slave") == 0) {
+        opt.study = STUDY_SLAVE;
+      } else {
+        usage();
+      }
+    } else if (strcmp(argv[i], "--cable") == 0) {
+      cable = value;
+    } else if (strcmp(argv[i], "--cases") == 0) {
+      cases = value;
+    } else if (strcmp(argv[i], "--ppm") == 0) {
+      opt.ppm = atof(value);
+    } else if (strcmp(argv[i], "--seed") == 0) {
+      opt.seed = atoi(value);
+    } else if (strcmp(argv[i], "--symbols") == 0) {
+      opt.symbols = atoll(value);
+    } else if (strcmp(argv[i], "--window") == 0) {
+      opt.window = atoll(value);
+    } else if (strcmp(argv[i], "--noise-db") == 0) {
+      opt.noise_db = atof(value);
+    } else if (strcmp(argv[i], "--loop") == 0) {
+      opt.loop = atoi(value);
+    } else if (strcmp(argv[i], "--symmetric") == 0) {
+      opt.symmetric = atoi(value);
+    } else if (strcmp(argv[i], "--hold") == 0) {
+      opt.hold = atoll(value);
+    } else if (strcmp(argv[i], "--pulse") == 0) {
+      opt.pulse = atoi(value);
+    } else if (strcmp(argv[i], "--trace") == 0) {
+      opt.trace = atoll(value);
+    } else if (strcmp(argv[i], "--write") == 0) {
+      if (opt.write_count == MAX_WRITES || parse_write(value, &opt.writes[opt.write_count]) != 0) {
+        usage();
+      }
+      if (opt.writes[opt.write_count].addr == HEK_CTRL) opt.ctrl = opt.writes[opt.write_count].data;
+      opt.write_count++;
+    } else {
+      usage();
+    }
+    i++;
+  }
+  if (opt.symbols < 0) opt.symbols = opt.study == STUDY_PROBE_INIT ? 50000 : 200000;
+  if (opt.window <= 0 || opt.symbols <= 0) usage();
+  if (strchr(cable, '/') != NULL) {
+    snprintf(opt.cable_path, sizeof(opt.cable_path), "%s", cable);
+  } else {
+    snprintf(opt.cable_path, sizeof(opt.cable_path), "%s/%s.tab", cases, cable);
+  }
+  opt.cable_name = cable;
+}
+
+/* helpers */
+
+static uint64_t next_random(void) {
+  sim.rng ^= sim.rng >> 12;
+  sim.rng ^= sim.rng << 25;
+  sim.rng ^= sim.rng >> 27;
+  return sim.rng * 0x2545F4914F6CDD1DULL;
+}
+
+static int random_pam3(void) { return (int)(((next_random() >> 32) * 3ULL) >> 32) - 1; }
+
+static int x_at(long long slot) { return slot < 0 ? 0 : sim.x[slot & (X_RING - 1)]; }
+
+static double db10(double ratio) { return ratio > 0.0 ? 10.0 * log10(ratio) : -999.0; }
+
+static unsigned read_reg(unsigned addr) {
+  unsigned value = 0;
+  hek_model_apb_read((int)addr, &value, NULL);
+  return value;
+}
+
+/* stream handling */
+
+static void take_snapshot(void) {
+  int k;
+  for (k = 0; k < TAPS; k++) {
+    sim.model_tap[k] = hek_model_tap(k) / 256.0;
+    sim.twin_tap[k] = hek_twin_tap(k);
+  }
+  sim.snapshot = 1;
+}
+
+/* initial ERLE: the frozen load-pass taps against the true echo while the far end is silent */
+static void on_residual(long long n, int p) {
+  double model_est = 0.0;
+  double twin_est = 0.0;
+  int j;
+  if (!sim.snapshot || sim.filter_slot < 0 || n < sim.filter_slot) return;
+  if (sim.converge_slot >= 0) return;
+  for (j = 0; j < SPAN; j++) {
+    int x = x_at(n - 1 - sim.latency - j);
+    model_est += sim.model_tap[2 * j + p] * x;
+    twin_est += sim.twin_tap[2 * j + p] * x;
+  }
+  sim.snap_echo += sim.echo * sim.echo;
+  sim.snap_model_error += (sim.echo - model_est) * (sim.echo - model_est);
+  sim.snap_twin_error += (sim.echo - twin_est) * (sim.echo - twin_est);
+  sim.snap_samples++;
+}
+
+/* The far component of sample (n, p) against far-end symbol n - lag, with the
+   decision delay of the equalizer left out. */
+static void on_far_sample(long long n, int p) {
+  int lag;
+  if (!opt.pulse || sim.converge_slot < 0) return;
+  for (lag = 0; lag < PULSE_LAGS; lag++) {
+    int a = hek_chan_far_symbol(n - lag);
+    if (a == 2) continue;
+    sim.pulse[lag][p] += sim.far * a;
+  }
+  sim.pulse_samples[p]++;
+}
+
+static void print_pulse(void) {
+  int lag;
+  double peak = 0.0;
+  int peak_lag = 0;
+  int peak_phase = 0;
+  if (!opt.pulse || sim.pulse_samples[1] == 0) return;
+  for (lag = 0; lag < PULSE_LAGS; lag++) {
+    int p;
+    for (p = 0; p < 2; p++) {
+      double h = sim.pulse[lag][p] / (sim.pulse_samples[p] * (2.0 / 3.0));
+      if (fabs(h) > fabs(peak)) {
+        peak = h;
+        peak_lag = lag;
+        peak_phase = p;
+      }
+    }
+  }
+  printf("far pulse at our instants (LSB per unit symbol), peak %.1f at lag %d phase %d:\n", peak,
+         peak_lag, peak_phase);
+  for (lag = peak_lag - 3 < 0 ? 0 : peak_lag - 3; lag < PULSE_LAGS && lag <= peak_lag + 8; lag++) {
+    printf("  lag %2d: p0 %8.2f p1 %8.2f\n", lag,
+           sim.pulse[lag][0] / (sim.pulse_samples[0] * (2.0 / 3.0)),
+           sim.pulse[lag][1] / (sim.pulse_samples[1] * (2.0 / 3.0)));
+  }
+}
+
+static void twin_data_criterion(long long n, int d, double err) {
+  unsigned mse_thr = read_reg(HEK_MSE_THR);
+  unsigned converge = read_reg(HEK_CONVERGE);
+  double data_thr = HEK_GET(mse_thr, HEK_MSE_THR_DATA_THR);
+  int hold_exp = (int)HEK_GET(converge, HEK_CONVERGE_HOLD_EXP);
+  int act_min = (int)HEK_GET(converge, HEK_CONVERGE_ACT_MIN);
+  double e = err / 16.0;
+  if (e > 1023.0) e = 1023.0;
+  if (e < -1024.0) e = -1024.0;
+  sim.twin_mse += (e * e - sim.twin_mse) / 64.0;
+  if (d != 0) sim.twin_activity++;
+  if ((n - sim.converge_slot) % 256 == 255) {
+    sim.twin_window_done = 1;
+    sim.twin_window_active = sim.twin_activity >= act_min;
+    sim.twin_activity = 0;
+  }
+  if (sim.twin_data_slot >= 0) return;
+  if (sim.twin_mse < data_thr && sim.twin_window_done && sim.twin_window_active) {
+    sim.twin_hold++;
+  } else {
+    sim.twin_hold = 0;
+  }
+  if (sim.twin_hold >= (1LL << hold_exp)) sim.twin_data_slot = n + 3;
+}
+
+static void on_slicer(long long n, long long d, long long err) {
+  long long i = n - sim.converge_slot;
+  double q_twin = 0.0;
+  int d_twin = 0;
+  if (sim.converge_slot < 0 || i < 0 || i >= MAX_SYMBOLS) return;
+  if (!hek_twin_slicer(n, &q_twin, &d_twin)) {
+    fprintf(stderr, "twin_study: twin has no symbol %lld\n", n);
+    exit(1);
+  }
+  sim.d_model[i] = (signed char)d;
+  sim.e_model[i] = (float)err;
+  sim.d_twin[i] = (signed char)d_twin;
+  sim.e_twin[i] = (float)(q_twin - SLICER_LEVEL * d_twin);
+  sim.last_symbol = n;
+  twin_data_criterion(n, d_twin, sim.e_twin[i]);
+}
+
+static void on_phase(long long slot, int phase) {
+  if (phase == HEK_PHASE_PROBE && sim.phase != HEK_PHASE_PROBE && sim.probe_slot < 0) {
+    sim.probe_slot = slot;
+    sim.latency = (int)HEK_GET(opt.ctrl, HEK_CTRL_CONV_LATENCY);
+    sim.filter_slot = slot + sim.latency + FILTER_FIRST;
+  }
+  if (sim.filter_slot >= 0 && slot == sim.filter_slot) {
+    hek_model_erle_start();
+    hek_twin_measure_start();
+  }
+  if (sim.filter_slot >= 0 && slot == sim.filter_slot + LIVE_PAIRS) {
+    sim.live_model = hek_model_erle_db();
+    sim.live_twin = hek_twin_erle_db();
+  }
+  if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) {
+    sim.converge_slot = slot;
+    hek_chan_config("far_start", (double)sim.cycle / CYCLES_PER_SYMBOL);
+    if (opt.study == STUDY_PROBE_INIT) {
+      sim.end_slot = slot + opt.symbols + opt.window;
+    }
+  }
+  if (phase == HEK_PHASE_DATA && sim.data_slot < 0) {
+    sim.data_slot = slot;
+    if (opt.study != STUDY_PROBE_INIT) sim.end_slot = slot + opt.symbols;
+  }
+  if (opt.study == STUDY_PROBE_INIT && sim.converge_slot >= 0) {
+    if (slot == sim.converge_slot + opt.symbols) {
+      hek_model_erle_start();
+      hek_twin_measure_start();
+      sim.erle_on = 1;
+    }
+  }
+  if (sim.converge_slot >= 0 && phase != HEK_PHASE_CONVERGE && phase != HEK_PHASE_DATA) {
+    sim.done = 1;
+  }
+  if (sim.end_slot >= 0 && slot >= sim.end_slot) sim.done = 1;
+  if (sim.probe_slot >= 0 && sim.converge_slot < 0 && slot > sim.probe_slot + CONVERGE_LIMIT) {
+    sim.done = 1;
+  }
+  sim.phase = phase;
+}
+
+/* one clock cycle of the closed loop */
+static void run_cycle(void) {
+  long long index;
+  long long a;
+  long long b;
+  long long c;
+  int dac_strobe = 0;
+  int dac_symbol = 0;
+  int pi_step = 0;
+  int pi_dir = 0;
+
+  hek_model_cycle(sim.adc_strobe, sim.adc_data, sim.pcs_symbol);
+  hek_twin_cycle_step(sim.adc_strobe, sim.adc_data, sim.pcs_symbol, &pi_step, &pi_dir);
+  if (sim.adc_strobe) {
+    hek_model_truth(sim.echo);
+    hek_twin_truth(sim.echo);
+  }
+
+  while (hek_model_pop(HEK_S_DAC, &index, &a, &b, &c)) {
+    dac_strobe = 1;
+    dac_symbol = (int)a;
+    sim.x[index & (X_RING - 1)] = (int)a;
+  }
+  while (hek_model_pop(HEK_S_TXREQ, &index, &a, &b, &c)) sim.pcs_symbol = random_pam3();
+  while (hek_model_pop(HEK_S_STEP, &index, &a, &b, &c)) {
+    if (!pi_step) {
+      pi_step = 1;
+      pi_dir = (int)a;
+    }
+  }
+  while (hek_model_pop(HEK_S_RESID, &index, &a, &b, &c)) {
+    on_residual(index, (int)a);
+    on_far_sample(index, (int)a);
+  }
+  while (hek_model_pop(HEK_S_SLICER, &index, &a, &b, &c)) on_slicer(index, b, c);
+  while (hek_model_pop(HEK_S_PHASE, &index, &a, &b, &c)) on_phase(index, (int)a);
+  if (!sim.snapshot && hek_model_loaded_slot() >= 0) take_snapshot();
+
+  hek_chan_cycle(dac_strobe, dac_symbol, pi_step, pi_dir, &sim.adc_strobe, &sim.adc_data);
+  if (sim.adc_strobe) {
+    sim.echo = hek_chan_echo();
+    sim.far = hek_chan_far();
+  }
+  sim.cycle++;
+}
+
+static void write_both(unsigned addr, unsigned data) {
+  hek_model_apb_write((int)addr, data);
+  hek_twin_apb_write((int)addr, data);
+  run_cycle();
+}
+
+/* results */
+
+/* decision delay D: d[n] is compared with far-end symbol n - D */
+static int find_delay(const signed char *d, long long first, long long count, int *matches) {
+  int best_delay = DELAY_MIN;
+  int best = -1;
+  int delay;
+  for (delay = DELAY_MIN; delay <= DELAY_MAX; delay++) {
+    int hits = 0;
+    long long n;
+    for (n = first; n < first + count; n++) {
+      int far = hek_chan_far_symbol(n - delay);
+      if (far != 2 && far == d[n - sim.converge_slot]) hits++;
+    }
+    if (hits > best) {
+      best = hits;
+      best_delay = delay;
+    }
+  }
+  *matches = best;
+  return best_delay;
+}
+
+struct symbol_result {
+  long long count;
+  long long errors;
+  long long unknown;
+  double snr_db;
+  int delay_start;
+  int match_start;
+  int delay_end;
+  int match_end;
+};
+
+static struct symbol_result measure_symbols(const signed char *d, const float *e, long long first,
+                                            long long last) {
+  struct symbol_result r;
+  double sum = 0.0;
+  long long n;
+  memset(&r, 0, sizeof(r));
+  r.delay_start = find_delay(d, first, SYNC_SYMBOLS, &r.match_start);
+  r.delay_end = find_delay(d, last - SYNC_SYMBOLS + 1, SYNC_SYMBOLS, &r.match_end);
+  for (n = first; n <= last; n++) {
+    int far = hek_chan_far_symbol(n - r.delay_start);
+    double err = e[n - sim.converge_slot];
+    sum += err * err;
+    r.count++;
+    if (far == 2) {
+      r.unknown++;
+    } else if (far != d[n - sim.converge_slot]) {
+      r.errors++;
+    }
+  }
+  r.snr_db = db10((2.0 / 3.0) * SLICER_LEVEL * SLICER_LEVEL * (double)r.count / sum);
+  return r;
+}
+
+static void print_command(int argc, char **argv) {
+  int i;
+  printf("command:");
+  for (i = 0; i < argc; i++) printf(" %s", argv[i]);
+  printf("\n");
+}
+
+static void trace_line(void) {
+  long long slot = hek_model_slot();
+  double integ = 0.0;
+  double pacc = 0.0;
+  long long later = 0;
+  long long earlier = 0;
+  int main_tap = (int)HEK_GET(opt.ctrl, HEK_CTRL_FFE_MAIN);
+  int i;
+  hek_twin_timing_state(&integ, &pacc, &later, &earlier);
+  printf("trace slot %lld phase %d mse %d pi %d (+%lld -%lld) integ %.0f ffe", slot,
+         hek_model_phase(), hek_model_mse(), hek_chan_pi_steps(), later, earlier, integ);
+  for (i = main_tap - 2; i <= main_tap + 2; i++) {
+    if (i >= 0 && i < 16) printf(" %+.4f/%+.4f", hek_model_ffe_tap(i) / 262144.0, hek_twin_ffe_tap(i));
+  }
+  printf(" dfe1 %d/%.1f\n", hek_model_dfe_tap(0), 16.0 * hek_twin_dfe_tap(0));
+}
+
+/* per-block error counts, to show where a slip or a burst happened */
+static void print_blocks(const struct symbol_result *model, const struct symbol_result *twin,
+                         long long first, long long last) {
+  long long block = 20000;
+  long long start;
+  for (start = first; start <= last; start += block) {
+    long long stop = start + block - 1 < last ? start + block - 1 : last;
+    long long model_errors = 0;
+    long long twin_errors = 0;
+    long long model_late = 0;
+    long long twin_late = 0;
+    double model_sum = 0.0;
+    double twin_sum = 0.0;
+    long long n;
+    for (n = start; n <= stop; n++) {
+      long long i = n - sim.converge_slot;
+      int far_model = hek_chan_far_symbol(n - model->delay_start);
+      int far_twin = hek_chan_far_symbol(n - twin->delay_start);
+      if (far_model != 2 && far_model != sim.d_model[i]) model_errors++;
+      if (far_twin != 2 && far_twin != sim.d_twin[i]) twin_errors++;
+      if (hek_chan_far_symbol(n - model->delay_end) != sim.d_model[i]) model_late++;
+      if (hek_chan_far_symbol(n - twin->delay_end) != sim.d_twin[i]) twin_late++;
+      model_sum += (double)sim.e_model[i] * sim.e_model[i];
+      twin_sum += (double)sim.e_twin[i] * sim.e_twin[i];
+    }
+    printf("block %lld..%lld: model errors %lld (%lld at end delay) snr %.2f dB, twin errors %lld (%lld) snr %.2f dB\n",
+           start - first, stop - first, model_errors, model_late,
+           db10((2.0 / 3.0) * SLICER_LEVEL * SLICER_LEVEL * (double)(stop - start + 1) / model_sum),
+           twin_errors, twin_late,
+           db10((2.0 / 3.0) * SLICER_LEVEL * SLICER_LEVEL * (double)(stop - start + 1) / twin_sum));
+  }
+}
+
+static void report(void) {
+  long long probe_end = sim.probe_slot >= 0 ? sim.probe_slot + PROBE_END : -1;
+  printf("cable %s ppm %+.1f seed %d role %d loop %d symmetric %d\n", opt.cable_name, opt.ppm,
+         opt.seed, (int)(opt.ctrl & 1u) | (opt.study == STUDY_SLAVE), opt.loop, opt.symmetric);
+  printf("gears: ec 0x%06x ffe 0x%06x dfe 0x%06x, ctrl 0x%04x, agc 0x%08x, mse_thr 0x%08x, timing 0x%04x\n",
+         read_reg(HEK_EC_GEAR), read_reg(HEK_FFE_GEAR), read_reg(HEK_DFE_GEAR), read_reg(HEK_CTRL),
+         read_reg(HEK_AGC), read_reg(HEK_MSE_THR), read_reg(HEK_TIMING));
+  printf("slots: probe %lld, probe end %lld, converge %lld, data %lld, last %lld, final phase %d cause %d\n",
+         sim.probe_slot, probe_end, sim.converge_slot, sim.data_slot, hek_model_slot(),
+         hek_model_phase(), hek_model_cause());
+  if (sim.converge_slot < 0) {
+    printf("RESULT no CONVERGE: phase %d cause %d\n", hek_model_phase(), hek_model_cause());
+    return;
+  }
+
+  if (opt.study == STUDY_PROBE_INIT) {
+    double model_init = db10(sim.snap_echo / sim.snap_model_error);
+    double twin_init = db10(sim.snap_echo / sim.snap_twin_error);
+    int complete = sim.erle_on && hek_model_slot() >= sim.end_slot &&
+                   (hek_model_phase() == HEK_PHASE_CONVERGE || hek_model_phase() == HEK_PHASE_DATA);
+    printf("initial ERLE (load-pass taps frozen, %lld samples, far end silent): model %.2f dB, twin %.2f dB, target 45 dB: %s/%s\n",
+           sim.snap_samples, model_init, twin_init, model_init >= 45.0 ? "met" : "NOT met",
+           twin_init >= 45.0 ? "met" : "NOT met");
+    {
+      double model_sq = 0.0;
+      double twin_sq = 0.0;
+      double worst = 0.0;
+      int k;
+      for (k = 0; k < TAPS; k++) {
+        double truth = hek_chan_echo_tap(k, sim.latency);
+        model_sq += (sim.model_tap[k] - truth) * (sim.model_tap[k] - truth);
+        twin_sq += (sim.twin_tap[k] - truth) * (sim.twin_tap[k] - truth);
+        if (fabs(sim.model_tap[k] - truth) > worst) worst = fabs(sim.model_tap[k] - truth);
+      }
+      printf("loaded taps against the table: model rms %.4f LSB worst %.4f LSB, twin rms %.4f LSB\n",
+             sqrt(model_sq / TAPS), worst, sqrt(twin_sq / TAPS));
+    }
+    printf("initial ERLE (live, first %d filter pairs, LMS at CHECK_SHIFT): model %.2f dB, twin %.2f dB\n",
+           LIVE_PAIRS, sim.live_model, sim.live_twin);
+    if (!complete) {
+      printf("RESULT converged ERLE not measured: the attempt left CONVERGE/DATA at slot %lld (phase %d cause %d)\n",
+             hek_model_slot(), hek_model_phase(), hek_model_cause());
+      return;
+    }
+    sim.erle_model = hek_model_erle_db();
+    sim.erle_twin = hek_twin_erle_db();
+    printf("converged ERLE (after %lld symbols of LMS with the far end on, over %lld symbols): model %.2f dB, twin %.2f dB, target 55 dB: %s/%s\n",
+           opt.symbols, opt.window, sim.erle_model, sim.erle_twin,
+           sim.erle_model >= 55.0 ? "met" : "NOT met", sim.erle_twin >= 55.0 ? "met" : "NOT met");
+    printf("RESULT probe_init %s init %.2f/%.2f converged %.2f/%.2f data_at %lld\n", opt.cable_name,
+           model_init, twin_init, sim.erle_model, sim.erle_twin,
+           sim.data_slot >= 0 ? sim.data_slot - probe_end : -1);
+    return;
+  }
+
+  {
+    long long first;
+    long long last = sim.last_symbol;
+    struct symbol_result model;
+    struct symbol_result twin;
+    if (sim.data_slot >= 0) {
+      printf("model DATA %lld symbols after probe end (target 60000): %s\n", sim.data_slot - probe_end,
+             sim.data_slot - probe_end <= 60000 ? "met" : "NOT met");
+      first = sim.data_slot;
+    } else {
+      printf("model DATA not reached (target 60000 symbols after probe end): NOT met\n");
+      first = sim.converge_slot + 60000 < last ? sim.converge_slot + 60000 : last - SYNC_SYMBOLS;
+    }
+    if (sim.twin_data_slot >= 0) {
+      printf("twin DATA criterion met %lld symbols after probe end\n", sim.twin_data_slot - probe_end);
+    } else {
+      printf("twin DATA criterion not met\n");
+    }
+    if (last - first + 1 < 2 * SYNC_SYMBOLS) {
+      printf("RESULT %s %s too few symbols to measure (%lld)\n", opt.study_name, opt.cable_name,
+             last - first + 1);
+      return;
+    }
+    model = measure_symbols(sim.d_model, sim.e_model, first, last);
+    twin = measure_symbols(sim.d_twin, sim.e_twin, first, last);
+    printf("decision delay: model %d (%d/%d match) end %d (%d/%d), twin %d (%d/%d) end %d (%d/%d)\n",
+           model.delay_start, model.match_start, SYNC_SYMBOLS, model.delay_end, model.match_end,
+           SYNC_SYMBOLS, twin.delay_start, twin.match_start, SYNC_SYMBOLS, twin.delay_end,
+           twin.match_end, SYNC_SYMBOLS);
+    print_blocks(&model, &twin, first, last);
+    printf("symbols %lld from %s: model snr %.2f dB errors %lld, twin snr %.2f dB errors %lld (unknown far %lld), targets 22 dB and 0 errors\n",
+           model.count, sim.data_slot >= 0 ? "DATA entry" : "converge + 60000", model.snr_db,
+           model.errors, twin.snr_db, twin.errors, model.unknown);
+    printf("RESULT %s %s ppm %+.0f data_at %lld twin_data_at %lld snr %.2f/%.2f errors %lld/%lld symbols %lld pi_steps %d\n",
+           opt.study_name, opt.cable_name, opt.ppm,
+           sim.data_slot >= 0 ? sim.data_slot - probe_end : -1,
+           sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, model.snr_db, twin.snr_db,
+           model.errors, twin.errors, model.count, hek_chan_pi_steps());
+  }
+}
+
+int main(int argc, char **argv) {
+  int i;
+  long long next_trace;
+  parse_options(argc, argv);
+  print_command(argc, argv);
+
+  if (hek_chan_init(opt.cable_path, opt.seed) != 0) {
+    fprintf(stderr, "twin_study: cannot load %s\n", opt.cable_path);
+    return 1;
+  }
+  hek_chan_config("ppm", opt.ppm);
+  hek_chan_config("noise_db", opt.noise_db);
+
+  memset(&sim, 0, sizeof(sim));
+  sim.rng = 0x9E3779B97F4A7C15ULL ^ (uint64_t)(uint32_t)opt.seed * 0x100000001B3ULL;
+  if (sim.rng == 0) sim.rng = 1;
+  sim.probe_slot = -1;
+  sim.filter_slot = -1;
+  sim.converge_slot = -1;
+  sim.data_slot = -1;
+  sim.end_slot = -1;
+  sim.twin_data_slot = -1;
+  sim.pcs_symbol = random_pam3();
+  sim.d_model = calloc(MAX_SYMBOLS, 1);
+  sim.d_twin = calloc(MAX_SYMBOLS, 1);
+  sim.e_model = calloc(MAX_SYMBOLS, sizeof(float));
+  sim.e_twin = calloc(MAX_SYMBOLS, sizeof(float));
+  if (!sim.d_model || !sim.d_twin || !sim.e_model || !sim.e_twin) {
+    fprintf(stderr, "twin_study: out of memory\n");
+    return 1;
+  }
+
+  hek_model_reset();
+  hek_twin_reset();
+  hek_twin_timing_config(opt.loop, opt.symmetric, opt.hold);
+  hek_model_stream_enable(HEK_S_EQIN, 0);
+  hek_model_stream_enable(HEK_S_FFE, 0);
+  hek_model_stream_enable(HEK_S_DECISION, 0);
+  hek_model_stream_enable(HEK_S_EVENT, 0);
+
+  /* registers, then START with three retries */
+  if (opt.study == STUDY_SLAVE) opt.ctrl |= HEK_CTRL_ROLE_MASK;
+  for (i = 0; i < 16; i++) run_cycle();
+  for (i = 0; i < opt.write_count; i++) {
+    if (opt.writes[i].addr != HEK_CTRL) write_both(opt.writes[i].addr, opt.writes[i].data);
+  }
+  write_both(HEK_CTRL, opt.ctrl);
+  write_both(HEK_TRAIN, HEK_SET(HEK_TRAIN_START, 1) | HEK_SET(HEK_TRAIN_RETRIES, 3));
+
+  next_trace = opt.trace;
+  while (!sim.done) {
+    run_cycle();
+    if (opt.trace > 0 && sim.converge_slot >= 0 && hek_model_slot() - sim.converge_slot >= next_trace) {
+      trace_line();
+      next_trace += opt.trace;
+    }
+  }
+  report();
+  print_pulse();
+  return 0;
+}
