@@ -141,7 +141,9 @@ cycle 0.
    * - 8 and 9
      - EC LMS update cycles, where the slot still runs
 
-The TX symbol launched in slot *n* is called x[n]. A slot is nominally 10 cycles.
+The TX symbol launched in slot *n* is called x[n]. The DAC strobe always follows
+the TX request by one cycle, so after a slot cut short by a spacing violation the
+symbol can appear in the next slot's cycle 0. No symbol is lost or repeated. A slot is nominally 10 cycles.
 In slave mode, phase steps and the ppm offset make it 9 or 11 now and then. The
 allowed spacing is a gap of 4 to 6 cycles between consecutive strobes and 9 to 11
 cycles between consecutive phase-1 strobes. A slot of 9 cycles has one update
@@ -527,8 +529,17 @@ the cycle in which the write completes, or 12 cycles after that cycle when no sl
 starts before that. When several transitions fall on one slot start, STOP comes
 first, then START, then a spacing violation, then the phase's own transitions
 (DATA entry wins over the CONVERGE timeout, a finished quiet window over the QUIET
-timeout). Strobe loss is not a failed attempt: it uses no retry and sets FAILED
-only. Every write of
+timeout, and a spacing violation in DATA over link loss). A command written in
+the cycle that strobe loss is detected wins, and FAIL follows a cycle later if the
+strobes are still absent. Strobe loss is not a failed attempt: it uses no retry
+and sets FAILED only, even in DATA.
+
+Energy thresholds are compared when the block result arrives, and a result that
+arrives in the slot of an energy restart is dropped. A ``QUIET_BLOCKS`` of 0 acts
+as 1, and a timeout of 0 fails at the first slot start after entry. BACKOFF reads
+``UNIT`` in every slot, so a change applies at once, and a ``UNIT`` of 0 gives one
+slot. When QUIET is entered between slots, its timer, block count and energy
+restart begin at the next slot start. RETRIES_LEFT resets to 0. Every write of
 ``HEK_TRAIN`` also writes RETRIES, which is used at the next START. A START from DATA is a retrain: decisions stop at
 that boundary and QUIET begins. The phase machine's timers count slots, so a phase
 that waits on slots ends only through strobe loss, START or STOP when strobes stop.
