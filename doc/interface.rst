@@ -403,7 +403,7 @@ the updates driven by err[k] for k <= m - 3. The update driven by err[k] (unless
 
     b[i] = sat16(b[i] + sgn(err[k]) * d[k - i] * (256 >>> shift))
 
-The MSE estimate is 20-bit unsigned in r^2 units. With e = sat11(err[m] >>> 4) it
+The MSE estimate is 20-bit unsigned in r^2 units and resets to 2^20 - 1. With e = sat11(err[m] >>> 4) it
 becomes mse = clamp(mse + ((e*e - mse) >>> 6), 0, 2^20 - 1) after each symbol.
 Activity counts the nonzero decisions in consecutive windows of 256 symbols from
 m_c. A window is active when its count is at least ``ACT_MIN``. Before the first
@@ -419,8 +419,11 @@ Timing recovery
 
 In master mode (``ROLE`` = 0) and with ``TIMING_FREEZE`` set the loop is frozen.
 A write of ``HEK_STEP`` requests one manual step, which is issued in slot cycle 2
-of the next slot. A request written while one is pending replaces it. At most one
-step is issued per slot. The slave-mode loop is described in the known issues as
+of the first slot that starts at least two cycles after the write completes. A
+request written while one is pending replaces it, unless the write completes in the
+cycle the pending step is issued, in which case the new request waits for the next
+slot. At most one step is issued per slot, and ``pi_dir_o`` holds its value until
+the next step. The slave-mode loop is described in the known issues as
 not yet built. Until it is, the phase is fixed apart from manual steps.
 
 Phase machine
@@ -735,9 +738,12 @@ never captured, and neither is BANK 3. ``COEF_READY`` is set when VALID rises.
 ``HEK_COEF_DATA`` resets to 0 with VALID clear. A read that ends in PSLVERR
 returns 0.
 
-An FFE or DFE word is captured within two slots when the equalizer runs, and
-within 16 cycles when it does not. The EC capture bound is not yet built (see
-the known issues).
+In CONVERGE and DATA an FFE or DFE word is captured within two slots of the
+request. In the other phases it is captured within 20 cycles. When the strobes stop
+in CONVERGE or DATA, the capture follows the FAIL that strobe loss brings. The DFE
+taps are cleared eight cycles after reset, so a DFE readback before the first
+CONVERGE returns 0. The EC capture bound is given with the echo canceller's
+readback below.
 
 Interrupt
 ~~~~~~~~~
