@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/hek_pkg.sv
+rtl/hek_ec_pkg.sv
+rtl/hek_lanes.sv
+rtl/hek_ecctl.sv
+dv/unit/ec/tb_ec.sv

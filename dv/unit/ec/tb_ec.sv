@@ -1,0 +1,745 @@
+// Unit testbench of hek_ecctl and hek_lanes against a behavioural model of the echo canceller
+module tb_ec;
+  import hek_pkg::*;
+  import hek_ec_pkg::*;
+
+  localparam int MaxSlots = 110000;
+  localparam int ReadBoundSlots = 32;
+  localparam int StoppedBoundCycles = 12;
+
+  typedef enum int {
+    PlanNone,
+    PlanCorrelate,
+    PlanSum,
+    PlanLoad,
+    PlanTdr,
+    PlanFilter
+  } plan_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  hek_slot_t slot;
+  hek_ctl_t ctl;
+  hek_cfg_t cfg;
+  hek_tx_t tx;
+  hek_sample_t sample;
+  hek_resid_t resid;
+  hek_coef_req_t coef_req;
+  hek_lane_cmd_t lane_cmd;
+  hek_lane_rsp_t lane_rsp;
+  hek_ec_status_t status;
+  hek_dc_seed_t dc_seed;
+  hek_coef_rsp_t coef_rsp;
+  hek_echo_t echo;
+
+  always #5 clk = ~clk;
+
+  hek_ecctl u_ecctl (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .slot_i    (slot),
+      .ctl_i     (ctl),
+      .cfg_i     (cfg),
+      .tx_i      (tx),
+      .sample_i  (sample),
+      .resid_i   (resid),
+      .coef_req_i(coef_req),
+      .lane_rsp_i(lane_rsp),
+      .lane_cmd_o(lane_cmd),
+      .status_o  (status),
+      .dc_seed_o (dc_seed),
+      .coef_rsp_o(coef_rsp)
+  );
+
+  hek_lanes u_lanes (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .lane_cmd_i(lane_cmd),
+      .lane_rsp_o(lane_rsp),
+      .echo_o    (echo)
+  );
+
+  // run settings
+  int seed;
+  int latency;
+  int window;
+  int dc_offset;
+  bit debug;
+  int reset_cycles;
+  bit front_muted;
+  int reset_slot;
+  int reset_cycle;
+  int passed;
+  int failed;
+
+  // per-slot record, indexed by the slot number since reset
+  int slot_x[MaxSlots];
+  int slot_y[MaxSlots][2];
+  longint slot_res[MaxSlots][2];
+  int slot_index[MaxSlots];
+  hek_phase_e slot_phase[MaxSlots];
+  int slot_len[MaxSlots];
+  bit slot_freeze[MaxSlots];
+  int slots;
+  int converge_slot;
+  int echo_tap[2 * EcSpan];
+  bit stopped;
+
+  // model of the coefficient store
+  longint word[NumEcTaps];
+  int head;
+  longint period_sum[2];
+  int clip_count;
+  longint load_const[2];
+  longint seed_expected;
+  int loaded_slot;
+  longint seed_seen;
+  int tdr_slot;
+  int tdr_lag_seen;
+  longint tdr_amp_seen;
+  bit tdr_check_next;
+  bit tdr_seen_valid;
+  bit tdr_expected_valid;
+  int tdr_lag_expected;
+  longint tdr_amp_expected;
+
+  // front-end stand-in
+  int sample_queue_y[$];
+  int sample_queue_phase[$];
+  int sample_queue_slot[$];
+  longint echo_queue[2][$];
+  longint echo_expected[2][$];
+  hek_resid_t resid_next;
+
+  // readback
+  bit read_busy;
+  int read_tap;
+  int read_start_slot;
+  int read_start_cycle;
+  bit read_check_value;
+  longint read_values[$];
+  int read_done;
+  bit read_answered;
+  longint read_answer;
+  int read_worst;
+  int cycle_count;
+
+  function automatic int draw(int range);
+    seed = seed * 1103515245 + 12345;
+    return ((seed >>> 8) & 32'h7fffff) % range;
+  endfunction
+
+  function automatic longint saturate(longint value, int bits);
+    longint limit;
+    limit = longint'(1) <<< (bits - 1);
+    if (value > limit - 1) return limit - 1;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  function automatic longint coef(int tap);
+    return word[tap] >>> 8;
+  endfunction
+
+  function automatic int history(int slot_number);
+    if (slot_number < 0) return 0;
+    return slot_x[slot_number];
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("ERROR at %0t: %s", $time, what);
+    end
+  endfunction
+
+  // pass of a slot from the slot index and phase, as the echo canceller section lays it out
+  function automatic plan_e plan_of(int slot_number);
+    int attempt;
+    hek_phase_e phase;
+    if (slot_number < 0) return PlanNone;
+    attempt = slot_index[slot_number] - latency;
+    phase   = slot_phase[slot_number];
+    if (attempt < 0) return PlanNone;
+    if ((phase == PhLoad || phase == PhConverge || phase == PhData) && attempt >= 32891) begin
+      return PlanFilter;
+    end
+    if (phase != PhCorrelate && phase != PhLoad) return PlanNone;
+    if (attempt >= 98 && attempt <= 32864) return PlanCorrelate;
+    if (attempt == 32865) return PlanSum;
+    if (attempt == 32866) return PlanLoad;
+    if (attempt >= 32867 && attempt <= 32890) return PlanTdr;
+    return PlanNone;
+  endfunction
+
+  function automatic int gear_of(int pair);
+    int age;
+    int end0;
+    int end1;
+    if (slot_phase[pair] == PhLoad) return int'(cfg.check_shift);
+    age  = pair - converge_slot;
+    end0 = 1 << cfg.ec_gears.g0.dur;
+    end1 = end0 + (1 << cfg.ec_gears.g1.dur);
+    if (age < end0) return int'(cfg.ec_gears.g0.shift) + 8;
+    if (age < end1) return int'(cfg.ec_gears.g1.shift) + 8;
+    return int'(cfg.ec_gears.g2.shift) + 8;
+  endfunction
+
+  function automatic void write_word(int tap, longint value);
+    word[tap] = value;
+    if ((read_busy || read_answered) && read_check_value && tap == read_tap) begin
+      read_values.push_back(value >>> 8);
+    end
+  endfunction
+
+  // HEK_TDR against the model, once both the register and the model's scan are there
+  function automatic void compare_tdr();
+    if (!tdr_expected_valid || !tdr_seen_valid) return;
+    check(tdr_lag_seen == tdr_lag_expected && tdr_amp_seen == tdr_amp_expected, $sformatf(
+          "TDR lag %0d amplitude %0d, expected %0d %0d",
+          tdr_lag_seen,
+          tdr_amp_seen,
+          tdr_lag_expected,
+          tdr_amp_expected
+          ));
+    tdr_expected_valid = 1'b0;
+    tdr_seen_valid = 1'b0;
+  endfunction
+
+  // everything slot s did, applied when slot s + 1 starts
+  function automatic void finish_slot(int s);
+    plan_e plan;
+    int attempt;
+    int lag;
+    longint amplitude;
+    longint total[2];
+    longint diff;
+    longint q[2];
+    int updates;
+    plan = plan_of(s);
+    attempt = slot_index[s] - latency;
+    case (plan)
+      PlanCorrelate: begin
+        bit first;
+        first = attempt == 98;
+        for (int tap = 0; tap < NumEcTaps; tap++) begin
+          longint base;
+          base = first ? 0 : word[tap];
+          write_word(tap, saturate(
+                     base + slot_y[s-1][tap%2] * history(s - 2 - latency - tap / 2), 28));
+        end
+        for (int phase = 0; phase < 2; phase++) begin
+          period_sum[phase] = (first ? 0 : period_sum[phase]) + longint'(slot_y[s-1][phase]);
+          if (first && phase == 0) clip_count = 0;
+          if (slot_y[s-1][phase] == -2048 || slot_y[s-1][phase] == 2047) begin
+            if (clip_count < 65535) clip_count++;
+          end
+        end
+      end
+      PlanSum: begin
+        for (int phase = 0; phase < 2; phase++) begin
+          total[phase] = 0;
+          for (int lag_index = 0; lag_index < EcSpan; lag_index++) begin
+            total[phase] += word[2*lag_index+phase] >>> 8;
+          end
+          diff = 32672 * period_sum[phase] - 256 * total[phase];
+          q[phase] = (diff * 32865 + (longint'(1) <<< 29)) >>> 30;
+          load_const[phase] = period_sum[phase] - q[phase];
+        end
+        seed_expected = saturate((q[0] + q[1] + 128) >>> 8, 20);
+      end
+      PlanLoad: begin
+        for (int tap = 0; tap < NumEcTaps; tap++) begin
+          write_word(tap, saturate(2 * (word[tap] + load_const[tap%2]), 28));
+        end
+        check(loaded_slot == s, $sformatf("load pulse in slot %0d, expected %0d", loaded_slot, s));
+        check(seed_seen == seed_expected, $sformatf(
+              "dc seed %0d, expected %0d", seed_seen, seed_expected));
+      end
+      PlanTdr: begin
+        if (attempt == 32890) begin
+          lag = 255;
+          amplitude = 0;
+          for (int tap = 0; tap < NumEcTaps; tap++) begin
+            longint a;
+            longint abs_a;
+            longint abs_best;
+            a = coef(tap);
+            abs_a = a < 0 ? -a : a;
+            abs_best = amplitude < 0 ? -amplitude : amplitude;
+            if (tap >= cfg.tdr_start
+                && (lag == 255 || abs_a > abs_best || (abs_a == abs_best && tap < lag))) begin
+              lag = tap;
+              amplitude = a;
+            end
+          end
+          check(tdr_slot == s, $sformatf("TDR done in slot %0d, expected %0d", tdr_slot, s));
+          tdr_lag_expected   = lag;
+          tdr_amp_expected   = amplitude;
+          tdr_expected_valid = 1'b1;
+          compare_tdr();
+        end
+      end
+      default: ;
+    endcase
+
+    // LMS update cycles
+    // a frozen slot still rotates in its update cycles, with the words held
+    if (plan == PlanFilter && plan_of(s - 1) == PlanFilter) begin
+      updates = slot_len[s] - 8;
+      if (updates > 2) updates = 2;
+      for (int cycle = 0; cycle < updates; cycle++) begin
+        int index;
+        int phase;
+        longint error;
+        index = (head + cycle) % BankDepth;
+        phase = index % 2;
+        error = saturate((slot_res[s-1][phase] * 256) >>> gear_of(s - 1), 28);
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          int tap;
+          tap = BankDepth * lane + index;
+          if (!slot_freeze[s]) begin
+            write_word(tap, saturate(word[tap] + history(s - 2 - latency - tap / 2) * error, 28));
+          end
+        end
+      end
+      head = (head + updates) % BankDepth;
+    end
+  endfunction
+
+  function automatic void check_read_answer();
+    bit found;
+    if (!read_answered) return;
+    found = 1'b0;
+    foreach (read_values[index]) begin
+      if (read_values[index] == read_answer) found = 1'b1;
+    end
+    check(found, $sformatf("readback of tap %0d gave %0d", read_tap, read_answer));
+    if (!found && debug) begin
+      $display("  request slot %0d, now slot %0d head %0d, values %p plan %0d", read_start_slot,
+               slots, head, read_values, plan_of(slots - 1));
+    end
+    read_answered = 1'b0;
+  endfunction
+
+  function automatic longint estimate(int s, int phase);
+    longint sum;
+    sum = 0;
+    if (plan_of(s) != PlanFilter) return 0;
+    for (int lag_index = 0; lag_index < EcSpan; lag_index++) begin
+      sum += coef(2 * lag_index + phase) * history(s - 1 - latency - lag_index);
+    end
+    return sum;
+  endfunction
+
+  // compare every bank word with the model, at slot cycle 0 before the first shift
+  task automatic check_banks(string when);
+    int errors;
+    errors = 0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int position = 0; position < BankDepth; position++) begin
+        int tap;
+        tap = BankDepth * lane + (head + position) % BankDepth;
+        if (longint'($signed(u_lanes.bank_q[lane][position])) != word[tap]) begin
+          if (errors < 4) begin
+            $display("ERROR %s: tap %0d is %0d, expected %0d", when, tap,
+                     $signed(u_lanes.bank_q[lane][position]), word[tap]);
+          end
+          errors++;
+        end
+      end
+    end
+    check(errors == 0, $sformatf("%s: %0d words differ", when, errors));
+  endtask
+
+  // sample of pair s, phase p: an echo of the TX symbols through echo_tap plus noise
+  function automatic int make_sample(int s, int phase);
+    longint value;
+    value = longint'(dc_offset) + longint'(draw(41)) - 20;
+    for (int lag_index = 0; lag_index < EcSpan; lag_index++) begin
+      value += echo_tap[2*lag_index+phase] * history(s - 1 - latency - lag_index);
+    end
+    if (draw(200) == 0) value = draw(2) == 0 ? 4000 : -4000;
+    return int'(saturate(value, AdcWidth));
+  endfunction
+
+  // phase of the attempt by slot index
+  function automatic hek_phase_e phase_of(int index, int filter_slots, int converge_slots);
+    if (index < 96) return PhProbe;
+    if (index < 32863) return PhCorrelate;
+    if (index < latency + 32891 + filter_slots) return PhLoad;
+    if (index < latency + 32891 + filter_slots + converge_slots) return PhConverge;
+    return PhData;
+  endfunction
+
+  // one clock cycle: drive inputs, look at outputs, then let the edge come
+  task automatic step(int cycle_in_slot, bit slot_start, bit strobe, bit strobe_phase);
+    hek_sample_t next_sample;
+    @(negedge clk);
+    if (reset_cycles > 0) begin
+      rst_n = 1'b0;
+      reset_cycles--;
+      flush_front();
+    end else begin
+      rst_n = 1'b1;
+    end
+    slot.slot_start = slot_start;
+    slot.slot_cycle = 4'(cycle_in_slot > 15 ? 15 : cycle_in_slot);
+    slot.strobe = strobe;
+    slot.phase = strobe_phase;
+    resid = resid_next;
+    #1;
+    cycle_count++;
+
+    // echo estimates, checked in phase order
+    if (echo.valid) begin
+      longint expected;
+      check(echo_expected[echo.phase].size() > 0, "echo estimate without a slot");
+      if (echo_expected[echo.phase].size() > 0) begin
+        expected = echo_expected[echo.phase].pop_front();
+        check(longint'(echo.value) == expected, $sformatf(
+              "est phase %0d is %0d, expected %0d (slot %0d)",
+              echo.phase,
+              $signed(
+                  echo.value
+              ),
+              expected,
+              slots - 1
+              ));
+        echo_queue[echo.phase].push_back(longint'(echo.value));
+      end
+    end
+
+    // status events
+    if (status.loaded) begin
+      loaded_slot = slots - 1;
+      check(dc_seed.valid, "dc seed valid with the load pulse");
+      seed_seen = longint'(dc_seed.value);
+    end
+    if (tdr_check_next) begin
+      tdr_lag_seen   = int'(status.tdr_lag);
+      tdr_amp_seen   = longint'(status.tdr_amplitude);
+      tdr_check_next = 1'b0;
+      tdr_seen_valid = 1'b1;
+      compare_tdr();
+    end
+    if (status.tdr_done) begin
+      tdr_slot = slots - 1;
+      tdr_check_next = 1'b1;
+    end
+
+    // readback response, its value checked once the model has finished this slot
+    if (coef_rsp.valid) begin
+      int waited;
+      check(read_busy, "readback response without a request");
+      if (stopped) begin
+        waited = cycle_count - read_start_cycle;
+        check(waited <= StoppedBoundCycles, $sformatf(
+              "readback took %0d cycles with strobes stopped", waited));
+      end else begin
+        waited = slots - read_start_slot;
+        check(waited <= ReadBoundSlots, $sformatf("readback took %0d slots", waited));
+      end
+      if (waited > read_worst) read_worst = waited;
+      read_answer = longint'(coef_rsp.data);
+      read_answered = read_check_value;
+      read_busy = 1'b0;
+      read_done++;
+    end
+
+    // front-end stand-in: a residual one cycle after both sample and estimate are there
+    resid_next = '0;
+    if (sample_queue_y.size() > 0) begin
+      int phase;
+      phase = sample_queue_phase[0];
+      if (echo_queue[phase].size() > 0) begin
+        longint value;
+        int pair;
+        value = saturate(256 * longint'(sample_queue_y[0]) - echo_queue[phase].pop_front(), 22);
+        pair = sample_queue_slot[0];
+        slot_res[pair][phase] = value;
+        resid_next.valid = 1'b1;
+        resid_next.phase = 1'(phase);
+        resid_next.pair_phase = slot_phase[pair];
+        resid_next.value = ResidWidth'(value);
+        void'(sample_queue_y.pop_front());
+        void'(sample_queue_phase.pop_front());
+        void'(sample_queue_slot.pop_front());
+      end
+    end
+    @(posedge clk);
+    #1;
+    tx = '0;
+    coef_req = '0;
+    next_sample = '0;
+    if (strobe && !front_muted) begin
+      next_sample.valid = 1'b1;
+      next_sample.phase = strobe_phase;
+      next_sample.data = AdcWidth'(slot_y[slots-1][strobe_phase]);
+      next_sample.clip = slot_y[slots-1][strobe_phase] == -2048
+          || slot_y[slots-1][strobe_phase] == 2047;
+      next_sample.pair_phase = slot_phase[slots-1];
+      sample_queue_y.push_back(slot_y[slots-1][strobe_phase]);
+      sample_queue_phase.push_back(int'(strobe_phase));
+      sample_queue_slot.push_back(slots - 1);
+    end
+    sample = next_sample;
+  endtask
+
+  // the reset drops every pending estimate, residual and readback
+  function automatic void flush_front();
+    sample_queue_y.delete();
+    sample_queue_phase.delete();
+    sample_queue_slot.delete();
+    for (int phase = 0; phase < 2; phase++) begin
+      echo_queue[phase].delete();
+      echo_expected[phase].delete();
+    end
+    resid_next = '0;
+    read_busy = 1'b0;
+    read_answered = 1'b0;
+    slot_phase[slots-1] = PhIdle;
+    front_muted = 1'b1;
+  endfunction
+
+  task automatic request_read(int tap, bit check_value);
+    coef_req.start = 1'b1;
+    coef_req.bank = BankEc;
+    coef_req.index = 8'(tap);
+    read_busy = 1'b1;
+    read_answered = 1'b0;
+    read_tap = tap;
+    read_start_slot = slots;
+    read_start_cycle = cycle_count + 1;
+    read_check_value = check_value;
+    read_values.delete();
+    read_values.push_back(coef(tap));
+  endtask
+
+  // one slot of the given length with the slot index and phase the attempt has there
+  task automatic run_slot(int index, hek_phase_e phase, int length, bit allow_read, bit read_value);
+    int s;
+    int strobe0;
+    s = slots;
+    if (s >= MaxSlots) $fatal(1, "the slot record is full");
+    slot_index[s] = index;
+    slot_phase[s] = phase;
+    slot_len[s] = length;
+    slot_freeze[s] = cfg.ec_freeze;
+    if (s > 0) finish_slot(s - 1);
+    check_read_answer();
+    front_muted = 1'b0;
+    slots++;
+
+    // TX symbol of the slot
+    case (phase)
+      PhProbe, PhCorrelate, PhLoad: slot_x[s] = draw(2) == 0 ? 1 : -1;
+      PhConverge, PhData: slot_x[s] = draw(3) - 1;
+      default: slot_x[s] = 0;
+    endcase
+    slot_y[s][0] = make_sample(s, 0);
+    slot_y[s][1] = make_sample(s, 1);
+    echo_expected[0].push_back(estimate(s, 0));
+    echo_expected[1].push_back(estimate(s, 1));
+
+    ctl.phase = phase;
+    ctl.slot_index = SlotIndexWidth'(index);
+    ctl.attempt_start = phase == PhProbe && index == 0;
+    ctl.converge_start = phase == PhConverge && converge_slot == s;
+    if (ctl.attempt_start) head = 0;
+    if (plan_of(s) == PlanFilter && plan_of(s - 1) != PlanFilter) begin
+      check(status.clip_over == (clip_count > cfg.clip_limit), "clip count against its limit");
+    end
+
+    case (length)
+      9: strobe0 = 3 + draw(2);
+      10: strobe0 = 3 + draw(3);
+      default: strobe0 = 4 + draw(2);
+    endcase
+    for (int cycle = 0; cycle < length; cycle++) begin
+      if (cycle == 0 && (plan_of(
+              s
+          ) == PlanSum || plan_of(
+              s - 1
+          ) == PlanLoad || ((s % 97 == 0 || debug) && plan_of(
+              s
+          ) == PlanFilter))) begin
+        #2;
+        check_banks($sformatf("slot %0d", s));
+      end
+      if (cycle == 2) begin
+        tx.valid  = 1'b1;
+        tx.symbol = hek_sym_t'(slot_x[s]);
+      end
+      if (s == reset_slot && cycle == reset_cycle) reset_cycles = 2;
+      if (s == reset_slot && cycle == reset_cycle + 2) request_read(draw(NumEcTaps), 1'b0);
+      if (allow_read && !read_busy && cycle > 0 && draw(40) == 0) begin
+        request_read(draw(NumEcTaps), read_value);
+      end
+      step(cycle, cycle == 0, cycle == strobe0 || cycle == length - 1, cycle == length - 1);
+      ctl.attempt_start  = 1'b0;
+      ctl.converge_start = 1'b0;
+    end
+  endtask
+
+  function automatic int pick_length();
+    int roll;
+    roll = draw(10);
+    if (roll < 3) return 9;
+    if (roll < 5) return 11;
+    return 10;
+  endfunction
+
+  // one training attempt from PROBE, with the correlation window cut short unless window is 0
+  task automatic run_attempt(int filter_slots, int converge_slots, int data_slots);
+    int index;
+    int last;
+    bit reads_defined;
+    index = 0;
+    reads_defined = 1'b0;
+    last = latency + 32891 + filter_slots + converge_slots + data_slots;
+    converge_slot = -1;
+    // a reset ends the attempt, as the phase machine returns to IDLE
+    while (index < last && !(reset_slot >= 0 && slots > reset_slot)) begin
+      hek_phase_e phase;
+      phase = phase_of(index, filter_slots, converge_slots);
+      if (phase == PhConverge && converge_slot < 0) converge_slot = slots;
+      if (phase == PhData && index % 50 == 0) begin
+        cfg.ec_freeze = draw(3) == 0;
+      end
+      if (phase == PhConverge) cfg.ec_freeze = 1'b0;
+      run_slot(index, phase, pick_length(), 1'b1, reads_defined);
+      if (plan_of(slots - 1) == PlanCorrelate) reads_defined = 1'b1;
+      if (window > 0 && index == latency + 98 + window) begin
+        index = latency + 32864 - 2;
+      end else begin
+        index++;
+      end
+    end
+    cfg.ec_freeze = 1'b0;
+  endtask
+
+  // wait for an outstanding readback, then stop the strobes and read more
+  task automatic run_stopped(int reads);
+    int cycle;
+    cycle = 0;
+    while (read_busy && cycle < 400) begin
+      step(10 + cycle, 1'b0, 1'b0, 1'b0);
+      cycle++;
+    end
+    check(!read_busy, "readback finished before the strobes stop");
+    if (slots > 0) finish_slot(slots - 1);
+    check_read_answer();
+    stopped = 1'b1;
+    for (int read = 0; read < reads; read++) begin
+      request_read(draw(NumEcTaps), 1'b1);
+      cycle = 0;
+      while (read_busy && cycle < 100) begin
+        step(15, 1'b0, 1'b0, 1'b0);
+        cycle++;
+      end
+      check(!read_busy, "readback with strobes stopped");
+      check_read_answer();
+      step(15, 1'b0, 1'b0, 1'b0);
+    end
+    stopped = 1'b0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("latency=%d", latency)) latency = 1;
+    if (!$value$plusargs("window=%d", window)) window = 300;
+    if (!$value$plusargs("dc=%d", dc_offset)) dc_offset = 0;
+    if (!$value$plusargs("debug=%d", debug)) debug = 1'b0;
+    passed = 0;
+    failed = 0;
+    slots = 0;
+    head = 0;
+    cycle_count = 0;
+    read_busy = 1'b0;
+    read_done = 0;
+    read_answered = 1'b0;
+    read_worst = 0;
+    stopped = 1'b0;
+    tdr_check_next = 1'b0;
+    reset_cycles = 0;
+    front_muted = 1'b0;
+    reset_slot = -1;
+    reset_cycle = 0;
+    tdr_seen_valid = 1'b0;
+    tdr_expected_valid = 1'b0;
+    loaded_slot = -1;
+    tdr_slot = -1;
+    for (int tap = 0; tap < NumEcTaps; tap++) word[tap] = 0;
+    for (int tap = 0; tap < 2 * EcSpan; tap++) begin
+      echo_tap[tap] = tap < 12 ? 14 - tap : 0;
+    end
+    echo_tap[2*60+1] = -9;
+
+    cfg = CfgReset;
+    cfg.conv_latency = LatencyWidth'(latency);
+    cfg.tdr_start = 8'(16 + draw(16));
+    cfg.clip_limit = 16'(draw(8));
+    cfg.ec_gears.g0 = '{dur: 4'd3, shift: 4'd6};
+    cfg.ec_gears.g1 = '{dur: 4'd4, shift: 4'd12};
+    cfg.ec_gears.g2 = '{dur: 4'd5, shift: 4'd15};
+    cfg.check_shift = 4'd1;
+    ctl = '0;
+    ctl.conv_latency = LatencyWidth'(latency);
+    ctl.phase = PhIdle;
+    slot = '0;
+    tx = '0;
+    sample = '0;
+    resid = '0;
+    resid_next = '0;
+    coef_req = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // a readback straight after reset, with no slot seen yet
+    request_read(5, 1'b0);
+    run_stopped(0);
+
+    // a few idle slots, then the attempt
+    for (int index = 0; index < 4; index++) begin
+      run_slot(0, PhIdle, pick_length(), 1'b0, 1'b0);
+    end
+    run_attempt(60, 40, 500);
+    run_slot(0, PhIdle, 10, 1'b0, 1'b0);
+    check_banks("end of the attempt");
+    run_stopped(16);
+
+    // a second attempt at another latency, cut by a reset in the middle of a filter pass,
+    // with a readback in the first cycle after the reset
+    latency = (latency + 3) % 8;
+    cfg.conv_latency = LatencyWidth'(latency);
+    ctl.conv_latency = LatencyWidth'(latency);
+    cfg.tdr_start = 8'(draw(40));
+    for (int index = 0; index < 3; index++) run_slot(0, PhIdle, pick_length(), 1'b0, 1'b0);
+    reset_slot  = slots + 32891 + latency + 30 - (window > 0 ? 32864 - 2 - 99 - window : 0);
+    reset_cycle = 1 + draw(6);
+    run_attempt(20, 10, 20);
+    check(reset_slot < slots, "the reset landed inside the second attempt");
+    reset_slot = -1;
+    for (int index = 0; index < 3; index++) run_slot(0, PhIdle, pick_length(), 1'b0, 1'b0);
+    run_stopped(0);
+
+    // a third attempt after the reset must come out exact again
+    latency = (latency + 2) % 8;
+    cfg.conv_latency = LatencyWidth'(latency);
+    ctl.conv_latency = LatencyWidth'(latency);
+    run_attempt(30, 20, 60);
+    run_slot(0, PhIdle, 10, 1'b0, 1'b0);
+    check_banks("end of the third attempt");
+    run_stopped(4);
+
+    $display("ec: readbacks %0d, worst wait %0d slots", read_done, read_worst);
+    $display("ec: %0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "ec unit test failed");
+    $finish;
+  end
+
+endmodule
