@@ -232,7 +232,8 @@ After the residual of a sample is formed, dc is updated from that same residual:
    * - all others
      - hold
 
-At the load pass (below) dc is set to the period estimate ``dc_seed``. dc resets to 0.
+At the load pass (below) dc is set to the period estimate ``dc_seed``, which the
+residuals of the load-pass slot's own pair already use. dc resets to 0.
 
 AGC
 ~~~
@@ -334,7 +335,9 @@ Filter and LMS
 
 A filter slot is a slot from L + 32891 of the attempt on while the phase is LOAD,
 CONVERGE or DATA. In every other slot est is zero. Slot s runs LMS when s and s - 1
-are both filter slots and ``EC_FREEZE`` is clear. The error is the residual of pair
+are both filter slots. With ``EC_FREEZE`` set its update cycles still rotate the
+banks and advance h, but leave every word unchanged, so readback keeps finding
+each word at the head. The error is the residual of pair
 s - 1, scaled by the step shift k of that pair:
 
     g_p = sat28((res[s-1][p] * 256) >>> k)

@@ -192,6 +192,8 @@ void hek_m_slot_dsp(struct hek_model *m) {
 
   if (m->phase != PH_LOAD || !m->attempt_active) return;
   if (a == latency + HEK_SUM_PASS) sum_pass(m);
+  /* dc_seed applies from the residuals of the load-pass slot's own pair */
+  if (a == latency + HEK_LOAD_PASS && m->sums_ready) m->dc = m->dc_seed;
   if (a >= latency + HEK_TDR_FIRST && a < latency + HEK_FILTER_FIRST) {
     tdr_lane(m, (int)(a - latency - HEK_TDR_FIRST));
   }
@@ -210,9 +212,6 @@ void hek_m_slot_end_dsp(struct hek_model *m) {
   for (k = 0; k < HEK_TAPS; k++) {
     m->word[k] = (int32_t)hek_sat(2 * ((int64_t)m->word[k] + m->corr_c[k & 1]), 28);
   }
-  /* dc_seed lands with the coefficients, so both samples of the load-pass
-     pair still see the old dc */
-  m->dc = m->dc_seed;
   m->loaded_slot = m->attempt;
   m->sums_ready = 0;
   if (m->hooks.load_pass) m->hooks.load_pass(m, m->hooks.user);
@@ -227,7 +226,11 @@ void hek_m_lms_cycle(struct hek_model *m) {
   int64_t g[2];
   int lane;
   if (!m->filter_slot || !m->filter_previous) return;
-  if (m->ctrl & HEK_CTRL_EC_FREEZE_MASK) return;
+  /* a frozen update cycle still rotates the banks, with the words held */
+  if (m->ctrl & HEK_CTRL_EC_FREEZE_MASK) {
+    m->head = (w + 1) & (HEK_DEPTH - 1);
+    return;
+  }
   if (m->lms_res_pair != s - 1) return;
   if (m->lms_tag == PH_LOAD) {
     shift = (int)hek_field(m->resid, HEK_RESID_CHECK_SHIFT_MASK, HEK_RESID_CHECK_SHIFT_SHIFT);
