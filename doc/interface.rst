@@ -327,7 +327,14 @@ in head order. Each word's tap k and its value a = c[k] is a candidate when
 k >= ``TDR_START``. A candidate replaces the best when abs(a) > abs(best), or when
 abs(a) = abs(best) and k is lower. At the end of the scan ``HEK_TDR`` holds the
 best tap's k as LAG and its value as AMPLITUDE and ``TDR_DONE`` is set. With no
-candidate LAG reads 255 and AMPLITUDE 0. ``HEK_TDR`` resets to LAG 255 and
+candidate LAG reads 255 and AMPLITUDE 0.
+
+The scan also bounds EC readback. An EC word is captured through the tree when it
+is at the head in a cycle the tree is free: an update cycle, a slot without a pass
+(where the banks make one idle rotation), or an idle rotation when no slot has
+started for 11 cycles. While strobes run the capture comes within 32 slots of the
+request, the worst case being a request just after its lane's TDR slot with 9-cycle
+slots following. When strobes have stopped it comes within 20 cycles. ``HEK_TDR`` resets to LAG 255 and
 AMPLITUDE 0 and keeps its value until the next scan ends.
 
 Filter and LMS
@@ -746,7 +753,7 @@ request. In the other phases it is captured within 20 cycles. When the strobes s
 in CONVERGE or DATA, the capture follows the FAIL that strobe loss brings. The DFE
 taps are cleared eight cycles after reset, so a DFE readback before the first
 CONVERGE returns 0. The EC capture bound is given with the echo canceller's
-readback below.
+TDR scan above.
 
 Interrupt
 ~~~~~~~~~
