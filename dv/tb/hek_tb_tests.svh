@@ -1,0 +1,694 @@
+// Tests of the top level, selected by +TEST
+
+localparam longint StartupCycles = 1_200_000;
+localparam int PollCycles = 400;
+
+// the far end stays silent until CONVERGE so that QUIET and the residual check see a quiet line
+bit far_follows_link;
+bit far_running;
+
+function automatic void far_start_now();
+  hek_chan_config("far_stop", -1.0);
+  hek_chan_config("far_start", real'(cycle / 10 + 1));
+  far_running = 1'b1;
+endfunction
+
+function automatic void far_stop_now();
+  hek_chan_config("far_stop", real'(cycle / 10 + 1));
+  far_running = 1'b0;
+endfunction
+
+always @(posedge clk) begin : far_end_manager
+  if (far_follows_link && rst_n) begin
+    if (!far_running && dut.phase == PhConverge) far_start_now();
+    if (far_running && dut.phase != PhConverge && dut.phase != PhData) far_stop_now();
+  end
+end
+
+task automatic begin_test(longint budget);
+  cycle_budget = budget;
+  repeat (4) @(posedge clk);
+  rst_n <= 1'b1;
+  repeat (2) @(posedge clk);
+endtask
+
+task automatic expect_status(string where, int phase, int cause = -1, int retries_left = -1);
+  int got_phase;
+  int got_retries;
+  int got_cause;
+  read_status(got_phase, got_retries, got_cause);
+  tb_check(got_phase == phase, $sformatf("%s: phase %0d, expected %0d", where, got_phase, phase));
+  if (cause >= 0) begin
+    tb_check(got_cause == cause, $sformatf("%s: cause %0d, expected %0d", where, got_cause, cause));
+  end
+  if (retries_left >= 0) begin
+    tb_check(got_retries == retries_left, $sformatf(
+             "%s: retries left %0d, expected %0d", where, got_retries, retries_left));
+  end
+endtask
+
+task automatic expect_irq(string where, int bit_number, bit value);
+  logic [31:0] status;
+  apb_read(addr_irq_status, status);
+  tb_check(status[bit_number] == value, $sformatf(
+           "%s: interrupt status bit %0d is %0d", where, bit_number, status[bit_number]));
+endtask
+
+task automatic clear_irqs();
+  apb_write(addr_irq_status, 32'hFF);
+endtask
+
+// the model must have been compared on these streams
+function automatic void require_streams(string where, tb_stream_e streams[$]);
+  foreach (streams[i]) begin
+    tb_check(matched[streams[i]] > 0, $sformatf(
+             "%s: no %s transaction was compared", where, stream_name(streams[i])));
+  end
+endfunction
+
+task automatic startup_to(input hek_phase_e target, input longint max_cycles, output bit reached);
+  int seen[$];
+  poll_phase(target, max_cycles, PollCycles, reached, seen);
+  if (!reached) begin
+    tb_error($sformatf("phase %0d not reached, phases seen %p", target, seen));
+  end
+endtask
+
+// 1. reset values, access types, errors, W1C and reset straddling
+task automatic test_reset_apb();
+  logic [31:0] value;
+  logic [31:0] data;
+  logic [31:0] kept[$];
+  int collisions;
+  bit expect_set;
+  longint event_cycle;
+  begin_test(400_000);
+
+  // reset values
+  foreach (regs[i]) begin
+    apb_read(regs[i].addr, value);
+    tb_check((value & regs[i].reset_known) == (regs[i].reset_value & regs[i].reset_known),
+             $sformatf(
+             "%s resets to 0x%08x, expected 0x%08x", regs[i].name, value, regs[i].reset_value));
+  end
+
+  // the two low address bits are ignored
+  for (int low = 1; low < 4; low++) begin
+    apb_read(addr_id + low, value);
+    tb_check(value == 32'h4845_4B01, $sformatf("HEK_ID at offset +%0d reads 0x%08x", low, value));
+  end
+
+  // read-write fields keep what is written, unused bits read 0
+  foreach (regs[i]) begin
+    if (regs[i].access != AccRw || regs[i].addr == addr_train) continue;
+    data = 32'(rng_next());
+    apb_write(regs[i].addr, data);
+    apb_read(regs[i].addr, value);
+    tb_check(value == (data & regs[i].write_mask & regs[i].read_mask), $sformatf(
+             "%s wrote 0x%08x, read 0x%08x", regs[i].name, data, value));
+    apb_write(regs[i].addr, regs[i].reset_value);
+  end
+
+  // START and STOP read 0, RETRIES holds
+  apb_write(addr_train, TrainStop | (2 << TrainRetriesShift));
+  apb_read(addr_train, value);
+  tb_check(value == (2 << TrainRetriesShift), $sformatf("HEK_TRAIN reads 0x%08x", value));
+  expect_status("after STOP in IDLE", int'(PhIdle));
+  apb_write(addr_train, 3 << TrainRetriesShift);
+
+  // write-only HEK_STEP reads 0
+  apb_write(addr_step, 32'h2);
+  apb_read(addr_step, value);
+  tb_check(value == 0, $sformatf("HEK_STEP reads 0x%08x", value));
+
+  // read-only registers refuse writes and keep their value
+  foreach (regs[i]) begin
+    if (regs[i].access != AccRo) continue;
+    apb_read(regs[i].addr, value);
+    kept.push_back(value);
+    apb_write(regs[i].addr, 32'(rng_next()), 1'b1);
+    apb_read(regs[i].addr, data);
+    if (regs[i].addr != addr_status && regs[i].addr != addr_coef_data) begin
+      tb_check(data == value, $sformatf("%s changed by a refused write", regs[i].name));
+    end
+  end
+
+  // unmapped offsets
+  for (int addr = 'h68; addr < 'h100; addr += 4) begin
+    apb_read(addr, value, 1'b1);
+    apb_write(addr, 32'hFFFF_FFFF, 1'b1);
+  end
+  foreach (regs[i]) begin
+    if (regs[i].access != AccRw) continue;
+    apb_read(regs[i].addr, value);
+    tb_check(value == (regs[i].reset_value & regs[i].read_mask), $sformatf(
+             "%s changed after writes to unmapped offsets", regs[i].name));
+  end
+
+  // W1C on COEF_READY, raised by an FFE readback while the equalizer is idle
+  apb_write(addr_irq_enable, 32'h1 << IrqCoefReady);
+  apb_write(addr_coef_sel, 32'h1 << CoefBankShift);
+  repeat (24) @(posedge clk);
+  tb_check(irq, "no interrupt after an FFE readback in IDLE");
+  expect_irq("readback", IrqCoefReady, 1'b1);
+  apb_read(addr_coef_data, value);
+  tb_check(value[CoefValid], "COEF_DATA not valid 24 cycles after the select in IDLE");
+  apb_write(addr_irq_status, 32'h0);
+  expect_irq("write of 0", IrqCoefReady, 1'b1);
+  apb_write(addr_irq_status, 32'h1 << IrqCoefReady);
+  expect_irq("W1C", IrqCoefReady, 1'b0);
+  @(posedge clk);
+  tb_check(!irq, "interrupt still high after the W1C");
+
+  // event and W1C in one cycle: sweep the clear across the capture
+  apb_max_gap = 0;
+  collisions  = 0;
+  for (int delay = 0; delay < 24; delay++) begin
+    apb_write(addr_coef_sel, (32'h1 << CoefBankShift) | 32'(delay % 16));
+    irq_rise_cycle = -1;
+    repeat (delay) @(posedge clk);
+    apb_write(addr_irq_status, 32'h1 << IrqCoefReady);
+    repeat (24) @(posedge clk);
+    if (irq_rise_cycle < 0) begin
+      event_cycle = -1;
+      expect_set  = 1'b0;
+    end else begin
+      event_cycle = irq_rise_cycle - 1;
+      expect_set  = last_write_cycle <= event_cycle;
+      if (last_write_cycle == event_cycle) collisions++;
+    end
+    tb_check(event_cycle >= 0, $sformatf("sweep %0d: COEF_READY never rose", delay));
+    expect_irq($sformatf("sweep %0d", delay), IrqCoefReady, expect_set);
+    apb_write(addr_irq_status, 32'h1 << IrqCoefReady);
+  end
+  tb_check(collisions > 0, "no W1C met the COEF_READY event in one cycle");
+  $display("reset_apb: %0d W1C clears met the event in their cycle", collisions);
+  apb_max_gap = 3;
+
+  // an access straddling reset: setup before, access after, completes at once with an error
+  for (int kind = 0; kind < 2; kind++) begin
+    while (apb_busy) @(posedge clk);
+    apb_busy = 1'b1;
+    @(posedge clk);
+    apb_drive(1'b1, 1'b0, kind == 0, kind == 0 ? addr_ctrl : addr_id, 32'h0000_F71F);
+    @(posedge clk);
+    apb_drive(1'b1, 1'b1, kind == 0, kind == 0 ? addr_ctrl : addr_id, 32'h0000_F71F);
+    #(rng_range(1, LowPs + HighPs - 3));
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    tb_check(pready && pslverr,
+             "the straddling access did not end in its first cycle with pslverr");
+    tb_check(prdata == 0, "the straddling read returned data");
+    apb_drive(1'b0, 1'b0, 1'b0, 0, '0);
+    apb_busy = 1'b0;
+    apb_read(addr_ctrl, value);
+    tb_check(value == (regs[reg_index(addr_ctrl)].reset_value), $sformatf(
+             "the straddling write changed HEK_CTRL to 0x%08x", value));
+  end
+  tb_check(orphan_accesses == 2, $sformatf("%0d accesses without setup seen", orphan_accesses));
+
+  // the first cycle after reset accepts a setup phase
+  for (int kind = 0; kind < 2; kind++) begin
+    while (apb_busy) @(posedge clk);
+    apb_busy = 1'b1;
+    @(posedge clk);
+    #(rng_range(1, LowPs + HighPs - 3));
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    apb_drive(1'b1, 1'b0, kind == 0, kind == 0 ? addr_tdr_start : addr_id, 32'h0000_0042);
+    @(posedge clk);
+    apb_drive(1'b1, 1'b1, kind == 0, kind == 0 ? addr_tdr_start : addr_id, 32'h0000_0042);
+    @(posedge clk);
+    tb_check(!pready, "pready in the first access cycle after reset");
+    @(posedge clk);
+    tb_check(pready && !pslverr, "the first transfer after reset did not complete cleanly");
+    if (kind == 1) tb_check(prdata == 32'h4845_4B01, "HEK_ID wrong in the first read after reset");
+    apb_drive(1'b0, 1'b0, 1'b0, 0, '0);
+    apb_busy = 1'b0;
+    if (kind == 0) begin
+      apb_read(addr_tdr_start, value);
+      tb_check(value == 32'h42, "the first write after reset was lost");
+    end
+  end
+
+  // reset in mid-training, then an access in the first cycle after it
+  far_follows_link = 1'b1;
+  train_start();
+  wait_phase(PhCorrelate, 20_000, expect_set);
+  tb_check(expect_set, "CORRELATE not reached before the mid-training reset");
+  repeat (rng_range(10, 500)) @(posedge clk);
+  reset_pulse(rng_range(2, 8));
+  apb_read(addr_status, value);
+  tb_check(value[3:0] == PhIdle, "the phase is not IDLE after a reset in CORRELATE");
+  foreach (regs[i]) begin
+    apb_read(regs[i].addr, value);
+    tb_check((value & regs[i].reset_known) == (regs[i].reset_value & regs[i].reset_known),
+             $sformatf("%s is 0x%08x after the mid-training reset", regs[i].name, value));
+  end
+  repeat (200) @(posedge clk);
+  tb_check(symbols_taken == 0, "PCS symbols taken outside CONVERGE and DATA");
+  train_start();
+  wait_phase(PhProbe, 20_000, expect_set);
+  tb_check(expect_set, "no new attempt after the mid-training reset");
+  require_streams("reset_apb", '{SPhase, SDac});
+  tb_check(read_checks > 100, "too few reads compared with the model");
+endtask
+
+// 2. master startup to DATA, decisions against the far end
+task automatic test_startup_master();
+  int seen[$];
+  bit reached;
+  begin_test(StartupCycles + 300_000);
+  far_follows_link = 1'b1;
+  far_check_on = 1'b1;
+  snr_on = 1'b1;
+  apb_write(addr_irq_enable, 32'hFF);
+  train_start();
+  poll_phase(PhData, StartupCycles, PollCycles, reached, seen);
+  tb_check(reached, $sformatf("DATA not reached, phases seen %p", seen));
+  tb_check(
+      seen.size() >= 6 && seen[$-5] == int'(PhQuiet) && seen[$-4] == int'(PhProbe) &&
+               seen[$-3] == int'(PhCorrelate) && seen[$-2] == int'(PhLoad) &&
+               seen[$-1] == int'(PhConverge),
+      $sformatf("phases seen %p", seen));
+  expect_irq("DATA", IrqLinkUp, 1'b1);
+  expect_irq("DATA", IrqTdrDone, 1'b1);
+  expect_irq("DATA", IrqAttemptFailed, 1'b0);
+  wait_slots(20_000);
+  expect_status("after 20,000 DATA symbols", int'(PhData));
+  $display("startup_master: %0d decisions against the far end, %0d errors, SNR %0.1f dB",
+           far_decisions, far_errors, db10(
+           (2.0 / 3.0) * 8192.0 * 8192.0 * real'(snr_count) / snr_error_sum));
+  tb_check(far_decisions > 19_000, "too few decisions checked");
+  tb_check(far_errors == 0, $sformatf("%0d symbol errors", far_errors));
+  require_streams("startup_master",
+                  '{SPhase, SDac, STxReq, SResid, SEqIn, SFfe, SSlicer, SDecision});
+endtask
+
+// 3. 9, 10 and 11-cycle slots from manual phase steps
+bit steps_on;
+
+task automatic step_driver();
+  int direction;
+  direction = 0;
+  while (steps_on) begin
+    repeat (rng_range(40, 400)) @(posedge clk);
+    if (!steps_on) break;
+    apb_write(addr_step, 32'h1 | (32'(direction) << 1));
+    direction = 1 - direction;
+  end
+endtask
+
+task automatic test_slots();
+  bit reached;
+  begin_test(StartupCycles + 200_000);
+  far_follows_link = 1'b1;
+  ctrl_write(1'b0, 1'b0, 1, 1'b1);
+  steps_on = 1'b1;
+  fork
+    step_driver();
+  join_none
+  train_start();
+  startup_to(PhConverge, StartupCycles, reached);
+  wait_slots(4000);
+  steps_on = 1'b0;
+  repeat (500) @(posedge clk);
+  for (int length = 9; length <= 11; length++) begin
+    tb_check(pair_gap_filter[length] > 0, $sformatf("no %0d-cycle filter slot seen", length));
+  end
+  for (int gap = 4; gap <= 6; gap++) begin
+    tb_check(gap_seen[gap] > 0, $sformatf("no %0d-cycle strobe gap seen", gap));
+  end
+  $display("slots: filter slots of 9/10/11 cycles %0d/%0d/%0d, strobe gaps of 4/5/6 %0d/%0d/%0d",
+           pair_gap_filter[9], pair_gap_filter[10], pair_gap_filter[11], gap_seen[4], gap_seen[5],
+           gap_seen[6]);
+  require_streams("slots", '{SPhase, SDac, SStep, SResid, SEqIn, SFfe, SSlicer});
+endtask
+
+// reach a phase from IDLE or a stopped attempt
+task automatic enter_phase(hek_phase_e target, output bit reached);
+  if (target == PhBackoff) begin
+    train_start();
+    wait_phase(PhQuiet, 2000, reached);
+    repeat (50) @(posedge clk);
+    glitch_request = GlitchMissing;
+    wait_phase(PhBackoff, 2000, reached);
+  end else if (target == PhFail) begin
+    train_start();
+    wait_phase(PhQuiet, 2000, reached);
+    strobes_on = 1'b0;
+    wait_phase(PhFail, 200, reached);
+    strobes_on = 1'b1;
+  end else if (target == PhIdle) begin
+    train_stop();
+    wait_phase(PhIdle, 2000, reached);
+  end else begin
+    train_start();
+    wait_phase(target, StartupCycles, reached);
+  end
+  if (!reached) tb_error($sformatf("phase %0d not reached", target));
+endtask
+
+// 4. a missing, an extra and an early strobe in each checked phase
+task automatic test_strobe_glitch();
+  hek_phase_e targets[$];
+  bit reached;
+  int phase;
+  int retries_left;
+  int cause;
+  logic [31:0] value;
+  int mark;
+  int next_phase;
+  targets = '{PhQuiet, PhBackoff, PhProbe, PhCorrelate, PhLoad, PhConverge, PhData};
+  begin_test(3 * 1_300_000);
+  far_follows_link = 1'b1;
+  apb_write(addr_backoff, 32'hFF04_ACE1);
+  for (int kind = int'(GlitchMissing); kind <= int'(GlitchEarly); kind++) begin
+    foreach (targets[t]) begin
+      enter_phase(targets[t], reached);
+      if (!reached) continue;
+      repeat (rng_range(2, 40)) @(posedge clk);
+      if (dut.phase != targets[t]) begin
+        tb_error($sformatf(
+                 "phase %0d ended before the %s strobe", targets[t], glitch_name(tb_glitch_e'(kind))
+                 ));
+        continue;
+      end
+      clear_irqs();
+      mark = phase_log.size();
+      glitch_request = tb_glitch_e'(kind);
+      repeat (40) @(posedge clk);
+      tb_check(glitch_request == GlitchNone, "the strobe fault was never applied");
+      next_phase = phase_log.size() > mark ? phase_log[mark] : -1;
+      apb_read(addr_irq_status, value);
+      tb_check(value[IrqStrobeErr], $sformatf(
+               "%s strobe in phase %0d: no STROBE_ERR", glitch_name(tb_glitch_e'(kind)), targets[t]
+               ));
+      read_status(phase, retries_left, cause);
+      if (targets[t] == PhBackoff) begin
+        tb_check(next_phase == -1 || next_phase == int'(PhQuiet), $sformatf(
+                 "a spacing violation in BACKOFF moved to phase %0d", next_phase));
+        tb_check(!value[IrqAttemptFailed], "a spacing violation in BACKOFF failed an attempt");
+      end else if (targets[t] == PhData) begin
+        tb_check(next_phase == int'(PhIdle) && cause == int'(CauseSpacing), $sformatf(
+                 "a spacing violation in DATA gave phase %0d cause %0d", next_phase, cause));
+        tb_check(value[IrqLinkDown], "a spacing violation in DATA did not set LINK_DOWN");
+      end else begin
+        tb_check(next_phase == int'(PhBackoff) && cause == int'(CauseSpacing), $sformatf(
+                 "%s strobe in phase %0d gave phase %0d cause %0d",
+                 glitch_name(
+                     tb_glitch_e'(kind)
+                 ),
+                 targets[t],
+                 next_phase,
+                 cause
+                 ));
+        tb_check(value[IrqAttemptFailed], "a spacing violation did not set ATTEMPT_FAILED");
+      end
+      $display("strobe_glitch: %s strobe in phase %0d: next phase %0d cause %0d status 0x%02x",
+               glitch_name(tb_glitch_e'(kind)), targets[t], next_phase, cause, value[7:0]);
+    end
+  end
+  tb_check(glitches_done >= 21, $sformatf("only %0d strobe faults applied", glitches_done));
+  require_streams("strobe_glitch", '{SPhase, SDac, SResid});
+endtask
+
+// 5. strobes stop in each phase, then START, then STOP
+task automatic test_strobe_loss();
+  hek_phase_e targets[$];
+  bit reached;
+  int phase;
+  int retries_left;
+  int cause;
+  logic [31:0] value;
+  targets = '{PhIdle, PhQuiet, PhBackoff, PhFail, PhProbe, PhCorrelate, PhLoad, PhConverge, PhData};
+  begin_test(1_500_000);
+  far_follows_link = 1'b1;
+  apb_write(addr_backoff, 32'hFF04_ACE1);
+  foreach (targets[t]) begin
+    enter_phase(targets[t], reached);
+    if (!reached) continue;
+    repeat (rng_range(2, 40)) @(posedge clk);
+    clear_irqs();
+    strobes_on = 1'b0;
+    repeat (60) @(posedge clk);
+    read_status(phase, retries_left, cause);
+    apb_read(addr_irq_status, value);
+    if (targets[t] == PhIdle || targets[t] == PhFail) begin
+      tb_check(phase == int'(targets[t]), $sformatf(
+               "strobe loss in unchecked phase %0d moved to %0d", targets[t], phase));
+    end else begin
+      tb_check(phase == int'(PhFail) && cause == int'(CauseStrobeLoss), $sformatf(
+               "strobe loss in phase %0d gave phase %0d cause %0d", targets[t], phase, cause));
+      tb_check(value[IrqFailed], "strobe loss did not set FAILED");
+    end
+
+    // START without strobes enters QUIET after 12 cycles and fails there again
+    train_start();
+    wait_phase(PhQuiet, 40, reached);
+    tb_check(reached, "START without strobes did not enter QUIET");
+    wait_phase(PhFail, 60, reached);
+    tb_check(reached, "QUIET without strobes did not fail");
+    train_stop();
+    wait_phase(PhIdle, 40, reached);
+    tb_check(reached, "STOP without strobes did not enter IDLE");
+    expect_status("STOP without strobes", int'(PhIdle));
+    strobes_on = 1'b1;
+    $display("strobe_loss: phase %0d: phase %0d cause %0d status 0x%02x", targets[t], phase, cause,
+             value[7:0]);
+  end
+  require_streams("strobe_loss", '{SPhase, SDac, SResid});
+endtask
+
+// 6. START in DATA: the streams stop cleanly and the link trains again
+task automatic test_retrain();
+  bit reached;
+  longint decisions_before;
+  begin_test(2 * StartupCycles + 200_000);
+  far_follows_link = 1'b1;
+  far_check_on = 1'b1;
+  for (int round = 0; round < 2; round++) begin
+    train_start();
+    startup_to(PhData, StartupCycles, reached);
+    if (!reached) return;
+    wait_slots(longint'(rng_range(2000, 4000)));
+    decisions_before = decisions_total;
+    repeat (rng_range(0, 9)) @(posedge clk);
+    train_start();
+    wait_phase(PhQuiet, 40, reached);
+    tb_check(reached, "START in DATA did not enter QUIET");
+    repeat (100) @(posedge clk);
+    tb_check(decisions_total > decisions_before, "no decisions in DATA");
+    $display("retrain: round %0d, %0d decisions checked against the far end, %0d errors", round,
+             far_decisions, far_errors);
+  end
+  tb_check(far_syncs == 2, $sformatf("the decisions were aligned %0d times", far_syncs));
+  tb_check(far_errors == 0, $sformatf("%0d decisions differ from the far end", far_errors));
+  require_streams("retrain", '{SPhase, SDac, STxReq, SDecision, SSlicer});
+endtask
+
+// 7. every PCS symbol taken is sent exactly once and in order
+task automatic test_pcs_once();
+  bit reached;
+  begin_test(StartupCycles + 100_000);
+  far_follows_link = 1'b1;
+  pcs_bad_permille = 20;
+  train_start();
+  startup_to(PhData, StartupCycles, reached);
+  wait_slots(5000);
+  train_stop();
+  repeat (100) @(posedge clk);
+  tb_check(symbols_taken > 5000, $sformatf("only %0d PCS symbols taken", symbols_taken));
+  tb_check(taken_q.size() == 0, "PCS symbols taken and never sent");
+  tb_check(bad_codes_taken > 0, "the code 2'b10 was never taken");
+  tb_check(model_events[IrqTxCode] > 0, "the model saw no TX_CODE event");
+  expect_irq("after 2'b10", IrqTxCode, 1'b1);
+  $display("pcs_once: %0d symbols taken, %0d of them 2'b10", symbols_taken, bad_codes_taken);
+  require_streams("pcs_once", '{STxReq, SDac});
+endtask
+
+// 8. failed attempts until FAIL, then a new attempt
+task automatic test_retries();
+  bit reached;
+  begin_test(1_200_000);
+  // a loud line in QUIET times out every attempt
+  hek_chan_config("far_start", 0.0);
+  apb_write(addr_quiet, 32'h0108_0010);
+  apb_write(addr_irq_enable, 32'hFF);
+  train_start(3);
+  wait_phase(PhFail, 200_000, reached);
+  tb_check(reached, "FAIL not reached with a loud line");
+  expect_status("loud line", int'(PhFail), int'(CauseBusy), 0);
+  expect_irq("loud line", IrqFailed, 1'b1);
+  tb_check(model_events[IrqAttemptFailed] == 4, $sformatf(
+           "%0d failed attempts in the model", model_events[IrqAttemptFailed]));
+  tb_check(slots_in_phase[PhBackoff] > 0, "no BACKOFF slot seen");
+
+  // START trains again on a quiet line, the far end wakes mid-probe and fails the residual check
+  far_stop_now();
+  clear_irqs();
+  apb_write(addr_quiet, 32'h4008_0010);
+  train_start(3);
+  wait_phase(PhCorrelate, 100_000, reached);
+  tb_check(reached, "START after FAIL did not train again");
+  far_start_now();
+  wait_phase(PhBackoff, 400_000, reached);
+  tb_check(reached, "the far end waking mid-probe did not fail the attempt");
+  expect_status("far end mid-probe", int'(PhBackoff), int'(CauseResidual), 2);
+  expect_irq("far end mid-probe", IrqAttemptFailed, 1'b1);
+  train_stop();
+  wait_phase(PhIdle, 200, reached);
+  tb_check(reached, "STOP after the failed attempt did not enter IDLE");
+  require_streams("retries", '{SPhase, SDac, SResid});
+endtask
+
+// 9. ERLE after the load and after LMS, and the load slot
+task automatic test_probe_init();
+  bit reached;
+  longint first;
+  longint converge_slot;
+  longint loaded_count;
+  real initial_db;
+  real lms_db;
+  int latency;
+  latency = 1;
+  begin_test(StartupCycles + 700_000);
+  far_follows_link = 1'b1;
+  // CONVERGE may not time out before the LMS window ends
+  apb_write(addr_converge, 32'h0040_0AFF);
+  train_start();
+  startup_to(PhCorrelate, 20_000, reached);
+  if (!reached) return;
+  ctrl_write(1'b0, 1'b1, latency);
+  first = longint'(latency) + longint'(FilterFirstSlot);
+  erle_arm(0, first, first + 255);
+  while (!erle[0].done && cycle < cycle_budget) @(posedge clk);
+  ctrl_write(1'b0, 1'b0, latency);
+  wait_phase(PhConverge, 400_000, reached);
+  tb_check(reached, "CONVERGE not reached");
+  if (!reached) return;
+  converge_slot = attempt_slot;
+  erle_arm(1, converge_slot + 50_000, converge_slot + 50_000 + 4095);
+  while (!erle[1].done && cycle < cycle_budget) @(posedge clk);
+  tb_check(erle[0].done && erle[1].done, "an ERLE window did not complete");
+  initial_db = erle_db(0);
+  lms_db = erle_db(1);
+  loaded_count = loaded_attempt_slot + 1;
+  $display("probe_init %s: initial ERLE %0.2f dB (model %0.2f, twin %0.2f) over pairs %0d..%0d",
+           cable_name, initial_db, erle[0].model_db, erle[0].twin_db, erle[0].first, erle[0].last);
+  $display("probe_init %s: coefficients loaded %0d slots after probe start (model slot %0d)",
+           cable_name, loaded_count, hek_model_loaded_slot());
+  $display("probe_init %s: ERLE after 50,000 symbols of LMS %0.2f dB (model %0.2f, twin %0.2f)",
+           cable_name, lms_db, erle[1].model_db, erle[1].twin_db);
+  tb_check(loaded_pulses == 1, $sformatf("%0d load pulses", loaded_pulses));
+  tb_check(loaded_count <= 33_000, "coefficients loaded later than 33,000 symbols");
+  tb_check(initial_db >= 45.0, "initial ERLE below 45 dB");
+  tb_check(lms_db >= 55.0, "ERLE after LMS below 55 dB");
+  require_streams("probe_init", '{SPhase, SDac, SResid});
+endtask
+
+// 10. loaded taps equal the true echo on the ADC grid
+bit tap_dump;
+
+task automatic test_exact_taps();
+  int latencies[2];
+  bit reached;
+  bit valid;
+  logic [31:0] value;
+  real tap;
+  real truth;
+  real worst;
+  real model_worst;
+  int bad;
+  latencies = '{0, 7};
+  begin_test(2 * 500_000);
+  hek_chan_config("grid", 1.0);
+  hek_chan_config("noise_db", -200.0);
+  foreach (latencies[l]) begin
+    if (l > 0) reset_pulse();
+    hek_chan_config("conv_latency", real'(latencies[l]));
+    // a frozen EC keeps the loaded taps
+    ctrl_write(1'b0, 1'b1, latencies[l]);
+    loaded_pulses = 0;
+    train_start();
+    wait_phase(PhLoad, StartupCycles, reached);
+    tb_check(reached, "LOAD not reached");
+    while (loaded_pulses == 0 && cycle < cycle_budget) @(posedge clk);
+    worst = 0.0;
+    model_worst = 0.0;
+    bad = 0;
+    for (int k = 0; k < NumEcTaps; k++) begin
+      truth = hek_chan_echo_tap(k, latencies[l]);
+      tap   = real'(hek_model_tap(k)) / 256.0;
+      if ((tap - truth) * (tap - truth) > model_worst) model_worst = (tap - truth) * (tap - truth);
+      read_coef(0, k, value, valid);
+      if (tap_dump) begin
+        $display("tap %0d: block %0.3f valid %0d, model %0.3f, true %0.3f", k, real'($signed
+                 (value[19:0])) / 256.0, valid, tap, truth);
+      end
+      tb_check(valid, $sformatf("EC tap %0d never became valid", k));
+      if (!valid) continue;
+      tap = real'($signed(value[19:0])) / 256.0;
+      if ((tap - truth) * (tap - truth) > worst) worst = (tap - truth) * (tap - truth);
+      if (tap - truth > 1.0 || truth - tap > 1.0) begin
+        bad++;
+        tb_error($sformatf(
+                 "latency %0d tap %0d: %0.3f LSB, true echo %0.3f LSB", latencies[l], k, tap, truth
+                 ));
+      end
+    end
+    $display(
+        "exact_taps: latency %0d, %0d of %0d taps off by more than 1 LSB, worst %0.3f LSB (model %0.3f LSB)",
+        latencies[l], bad, NumEcTaps, $sqrt(worst), $sqrt(model_worst));
+    train_stop();
+  end
+endtask
+
+// 11. slave-mode link: DATA entry, slicer SNR and symbol errors
+// the last period symbol x[32862] ends the probe
+localparam longint ProbeEndSlot = longint'(CorrFirstPair) + longint'(PnPeriod) - 2;
+
+task automatic test_link();
+  bit reached;
+  longint data_slot;
+  real snr;
+  begin_test(StartupCycles + 2_300_000);
+  far_follows_link = 1'b1;
+  far_check_on = 1'b1;
+  ctrl_write(1'b1, 1'b0, 1);
+  train_start();
+  startup_to(PhData, StartupCycles, reached);
+  if (!reached) return;
+  data_slot = attempt_slot;
+  snr_on = 1'b1;
+  wait_slots(longint'(200_010) + longint'(SyncLength));
+  snr = db10((2.0 / 3.0) * 8192.0 * 8192.0 * real'(snr_count) / snr_error_sum);
+  $display(
+      "link %s %0.1f ppm: DATA %0d symbols after the probe, slicer SNR %0.2f dB (twin %0.2f), %0d symbol errors in %0d",
+      cable_name, ppm, data_slot - ProbeEndSlot, snr, hek_twin_snr_db(), far_errors, far_decisions);
+  tb_check(data_slot - ProbeEndSlot <= 60_000, "DATA later than 60,000 symbols after the probe");
+  tb_check(snr >= 22.0, "slicer SNR below 22 dB");
+  tb_check(far_decisions >= 200_000, "fewer than 200,000 decisions checked");
+  tb_check(far_errors == 0, "symbol errors");
+endtask
+
+task automatic run_test();
+  case (test_name)
+    "reset_apb": test_reset_apb();
+    "startup_master": test_startup_master();
+    "slots": test_slots();
+    "strobe_glitch": test_strobe_glitch();
+    "strobe_loss": test_strobe_loss();
+    "retrain": test_retrain();
+    "pcs_once": test_pcs_once();
+    "retries": test_retries();
+    "probe_init": test_probe_init();
+    "exact_taps": test_exact_taps();
+    "link": test_link();
+    default: tb_error($sformatf("unknown test %s", test_name));
+  endcase
+  repeat (20) @(posedge clk);
+endtask
