@@ -343,7 +343,8 @@ void hek_m_apply_writes(struct hek_model *m) {
   if ((clear & HEK_IRQ_COEF_READY_MASK) && m->coef_ready_unsure == 1) m->coef_ready_unsure = 0;
   /* A clear while an FFE or DFE capture is pending may land before or after the
      block's capture, which the model settles only at the bound. */
-  if ((clear & HEK_IRQ_COEF_READY_MASK) && m->coef_pending && m->coef_ready_unsure == 0) {
+  if ((clear & HEK_IRQ_COEF_READY_MASK) && m->coef_ready_unsure == 0
+      && (m->coef_pending || (m->events & HEK_IRQ_COEF_READY_MASK))) {
     m->coef_ready_unsure = 1;
   }
   m->irq_status = ((m->irq_status & ~clear) | m->events) & HEK_IRQ_ALL_MASK;

@@ -160,11 +160,13 @@ task automatic test_reset_apb();
   @(posedge clk);
   tb_check(!irq, "interrupt still high after the W1C");
 
-  // event and W1C in one cycle: sweep the clear across the capture
+  // event and W1C in one cycle: sweep the clear across the capture. An FFE word in
+  // IDLE is captured sooner than a second write can complete, so the DFE bank, whose
+  // idle capture waits for its read rotation, is used here.
   apb_max_gap = 0;
   collisions  = 0;
   for (int delay = 0; delay < 24; delay++) begin
-    apb_write(addr_coef_sel, (32'h1 << CoefBankShift) | 32'(delay % 16));
+    apb_write(addr_coef_sel, (32'h2 << CoefBankShift) | 32'(delay % 16));
     irq_rise_cycle = -1;
     repeat (delay) @(posedge clk);
     apb_write(addr_irq_status, 32'h1 << IrqCoefReady);
