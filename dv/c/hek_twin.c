@@ -1,5 +1,7 @@
 /* Double-precision twin of the Helike-EC DSP, on the schedule of its own model instance. */
 #include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "hek_model_int.h"
@@ -321,29 +323,58 @@ double hek_twin_dfe_tap(int i) {
 }
 
 /* Slave-mode timing loop, built in the twin only. The wrappers below stand in
-   for the plain hooks while the loop or the symmetric FFE update is on, so
-   the twin without them is unchanged. */
+   for the plain hooks while the loop or an FFE rule is on, so the twin
+   without them is unchanged. The loop itself runs on integers, as the
+   hardware would. */
+enum { DETECTOR_Q, DETECTOR_Q_BEFORE_B1, DETECTOR_Z, DETECTOR_PRECURSOR, DETECTOR_COUNT };
+
 static struct {
   int loop_on;
   int symmetric_pairs;
   long long hold_symbols;
-  double integ;
-  double pacc;
+  int detector;
+  int integ_bits;
+  int pacc_bits;
+  int step_bits;
+  unsigned pinned;
+  int ffe_extra_shift;
+  int integ_raw;
+  long long integ_hold;
+  long long integ;
+  long long pacc;
   int pending;
   long long later;
   long long earlier;
   double ffe_before[HEK_FFE_TAPS];
-} timing;
-
-#define HEK_TWIN_PACC_LIMIT 4194304.0
+  double last_u[DETECTOR_COUNT];
+  double before[DETECTOR_COUNT];
+  int d_before;
+  double stat_sum[DETECTOR_COUNT];
+  long long stat_count;
+} timing = {.integ_bits = 0, .pacc_bits = 26, .step_bits = 22};
 
 static int timing_active(const struct hek_model *m) {
   return timing.loop_on && m->role == 1 && !(m->ctrl & HEK_CTRL_TIMING_FREEZE_MASK) &&
          hek_m_eq_phase(m->phase);
 }
 
-/* We drop the antisymmetric part of every FFE update over the pairs of taps
-   around the main tap, so the equalizer cannot absorb a timing offset there. */
+static long long shift_down(long long value, int shift) {
+  return value >= 0 ? value >> shift : -((-value + (1LL << shift) - 1) >> shift);
+}
+
+static long long saturate(long long value, int bits) {
+  long long top;
+  if (bits <= 0 || bits >= 62) return value;
+  top = (1LL << (bits - 1)) - 1;
+  if (value > top) return top;
+  if (value < -top - 1) return -top - 1;
+  return value;
+}
+
+/* FFE rules on each update: pinned taps keep their start value, the update
+   of every tap is scaled down by a further 2^-extra, and we drop the
+   antisymmetric part over the pairs of taps around the main tap, so the
+   equalizer cannot absorb a timing offset there. */
 static void timing_slot_start(struct hek_model *m, void *user) {
   struct hek_twin *t = user;
   int main_tap = (int)hek_field(m->ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
@@ -351,6 +382,13 @@ static void timing_slot_start(struct hek_model *m, void *user) {
   memcpy(timing.ffe_before, t->ffe, sizeof(timing.ffe_before));
   on_slot_start(m, user);
   if (!t->eq_active) return;
+  for (k = 0; k < HEK_FFE_TAPS; k++) {
+    if (timing.pinned & (1u << k)) {
+      t->ffe[k] = timing.ffe_before[k];
+    } else if (timing.ffe_extra_shift > 0) {
+      t->ffe[k] = timing.ffe_before[k] + ldexp(t->ffe[k] - timing.ffe_before[k], -timing.ffe_extra_shift);
+    }
+  }
   for (k = 1; k <= timing.symmetric_pairs; k++) {
     int late = main_tap + k;
     int early = main_tap - k;
@@ -362,59 +400,116 @@ static void timing_slot_start(struct hek_model *m, void *user) {
   }
 }
 
-/* Mueller-Muller detector and second-order loop on the slicer output in q units */
+/* detector inputs of symbol n in q units: q, q before the b[1] feedback, 16 z */
+static void detector_inputs(const struct hek_twin *t, long long n, double value[DETECTOR_COUNT]) {
+  int d = t->d_ring[ring(n)];
+  double z = 0.0;
+  int i;
+  for (i = 0; i < HEK_FFE_TAPS; i++) z += t->ffe[i] * twin_r(t, n - i / 2, 1 - (i & 1));
+  value[DETECTOR_Q] = 16.0 * (t->err_ring[ring(n)] + 512.0 * d);
+  value[DETECTOR_Q_BEFORE_B1] = value[DETECTOR_Q] + 16.0 * t->dfe[1] * twin_d(t, n - 1);
+  value[DETECTOR_Z] = 16.0 * z;
+  value[DETECTOR_PRECURSOR] = 16.0 * t->err_ring[ring(n)];
+}
+
+/* Mueller-Muller detector and second-order loop, one symbol */
 static void timing_pair_done(struct hek_model *m, void *user, long long n, int tag) {
   struct hek_twin *t = user;
   int kp = (int)hek_field(m->timing, HEK_TIMING_KP_SHIFT_MASK, HEK_TIMING_KP_SHIFT_SHIFT);
   int ki = (int)hek_field(m->timing, HEK_TIMING_KI_SHIFT_MASK, HEK_TIMING_KI_SHIFT_SHIFT);
-  double q_now;
-  double q_before = 0.0;
+  double now[DETECTOR_COUNT];
+  long long threshold = 1LL << timing.step_bits;
+  long long u;
   int d_now;
-  int d_before = 0;
-  double u;
+  int k;
   on_pair_done(m, user, n, tag);
-  if (!timing_active(m) || !hek_m_eq_phase(tag) || t->eq_last != n) return;
-  if (n - t->eq_first < timing.hold_symbols) return;
+  if (!hek_m_eq_phase(tag) || !t->eq_active || t->eq_last != n || n < t->eq_first) return;
+  detector_inputs(t, n, now);
   d_now = t->d_ring[ring(n)];
-  q_now = 16.0 * (t->err_ring[ring(n)] + 512.0 * d_now);
-  if (n - 1 >= t->eq_first) {
-    d_before = t->d_ring[ring(n - 1)];
-    q_before = 16.0 * (t->err_ring[ring(n - 1)] + 512.0 * d_before);
+  if (n == t->eq_first) {
+    timing.d_before = 0;
+    for (k = 0; k < DETECTOR_COUNT; k++) timing.before[k] = 0.0;
   }
-  u = d_before * q_now - d_now * q_before;
+  for (k = 0; k < DETECTOR_COUNT; k++) {
+    if (k == DETECTOR_PRECURSOR) {
+      timing.last_u[k] = -d_now * timing.before[k];
+    } else {
+      timing.last_u[k] = timing.d_before * now[k] - d_now * timing.before[k];
+    }
+    timing.stat_sum[k] += timing.last_u[k];
+    timing.before[k] = now[k];
+  }
+  timing.stat_count++;
+  timing.d_before = d_now;
+
+  if (!timing_active(m) || n - t->eq_first < timing.hold_symbols) return;
+  u = llround(timing.last_u[timing.detector]);
   if (timing.loop_on < 0) u = -u;
-  timing.integ += ldexp(u, -ki);
-  timing.pacc += ldexp(u, -kp) + timing.integ;
-  if (timing.pacc >= HEK_TWIN_PACC_LIMIT) {
-    timing.pacc -= HEK_TWIN_PACC_LIMIT;
+  if (n - t->eq_first < timing.integ_hold) {
+    timing.pacc = saturate(timing.pacc + shift_down(u, kp), timing.pacc_bits);
+  } else if (timing.integ_raw) {
+    timing.integ = saturate(timing.integ + u, timing.integ_bits);
+    timing.pacc = saturate(timing.pacc + shift_down(u, kp) + shift_down(timing.integ, ki), timing.pacc_bits);
+  } else {
+    timing.integ = saturate(timing.integ + shift_down(u, ki), timing.integ_bits);
+    timing.pacc = saturate(timing.pacc + shift_down(u, kp) + timing.integ, timing.pacc_bits);
+  }
+  if (timing.pacc >= threshold) {
+    timing.pacc -= threshold;
     timing.pending = 1;
-  } else if (timing.pacc <= -HEK_TWIN_PACC_LIMIT) {
-    timing.pacc += HEK_TWIN_PACC_LIMIT;
+  } else if (timing.pacc <= -threshold) {
+    timing.pacc += threshold;
     timing.pending = -1;
   }
 }
 
 static void timing_converge_start(struct hek_model *m, void *user) {
   on_converge_start(m, user);
-  timing.integ = 0.0;
-  timing.pacc = 0.0;
+  timing.integ = 0;
+  timing.pacc = 0;
   timing.pending = 0;
 }
 
 void hek_twin_timing_config(int loop_on, int symmetric_pairs, long long hold_symbols) {
   struct hek_twin *t = the_twin();
-  int wrap = loop_on || symmetric_pairs > 0;
   timing.loop_on = loop_on;
   timing.symmetric_pairs = symmetric_pairs;
   timing.hold_symbols = hold_symbols;
-  timing.integ = 0.0;
-  timing.pacc = 0.0;
+  timing.integ = 0;
+  timing.pacc = 0;
   timing.pending = 0;
   timing.later = 0;
   timing.earlier = 0;
-  t->schedule.hooks.slot_start = wrap ? timing_slot_start : on_slot_start;
-  t->schedule.hooks.pair_done = wrap ? timing_pair_done : on_pair_done;
-  t->schedule.hooks.converge_start = wrap ? timing_converge_start : on_converge_start;
+  t->schedule.hooks.slot_start = timing_slot_start;
+  t->schedule.hooks.pair_done = timing_pair_done;
+  t->schedule.hooks.converge_start = timing_converge_start;
+}
+
+void hek_twin_timing_option(const char *key, double value) {
+  if (strcmp(key, "detector") == 0) {
+    timing.detector = (int)value;
+  } else if (strcmp(key, "integ_bits") == 0) {
+    timing.integ_bits = (int)value;
+  } else if (strcmp(key, "pacc_bits") == 0) {
+    timing.pacc_bits = (int)value;
+  } else if (strcmp(key, "step_bits") == 0) {
+    timing.step_bits = (int)value;
+  } else if (strcmp(key, "pinned") == 0) {
+    timing.pinned = (unsigned)value;
+  } else if (strcmp(key, "integ_hold") == 0) {
+    timing.integ_hold = (long long)value;
+  } else if (strcmp(key, "integ_raw") == 0) {
+    timing.integ_raw = (int)value;
+  } else if (strcmp(key, "ffe_extra_shift") == 0) {
+    timing.ffe_extra_shift = (int)value;
+  } else {
+    fprintf(stderr, "hek_twin: unknown timing option %s\n", key);
+    abort();
+  }
+  if (timing.detector < 0 || timing.detector >= DETECTOR_COUNT) {
+    fprintf(stderr, "hek_twin: detector %d out of range\n", timing.detector);
+    abort();
+  }
 }
 
 /* A due step goes out in slot cycle 2, at most one per slot. */
@@ -438,8 +533,19 @@ void hek_twin_cycle_step(int adc_strobe, int adc_data, int pcs_symbol, int *pi_s
 }
 
 void hek_twin_timing_state(double *integ, double *pacc, long long *later, long long *earlier) {
-  if (integ != NULL) *integ = timing.integ;
-  if (pacc != NULL) *pacc = timing.pacc;
+  if (integ != NULL) *integ = (double)timing.integ;
+  if (pacc != NULL) *pacc = (double)timing.pacc;
   if (later != NULL) *later = timing.later;
   if (earlier != NULL) *earlier = timing.earlier;
+}
+
+long long hek_twin_detector_means(double mean[4], int restart) {
+  long long count = timing.stat_count;
+  int k;
+  for (k = 0; k < DETECTOR_COUNT; k++) {
+    mean[k] = count > 0 ? timing.stat_sum[k] / (double)count : 0.0;
+    if (restart) timing.stat_sum[k] = 0.0;
+  }
+  if (restart) timing.stat_count = 0;
+  return count;
 }

@@ -41,6 +41,19 @@ void hek_twin_timing_config(int loop_on, int symmetric_pairs, long long hold_sym
 void hek_twin_cycle_step(int adc_strobe, int adc_data, int pcs_symbol, int *pi_step, int *pi_dir);
 void hek_twin_timing_state(double *integ, double *pacc, long long *later, long long *earlier);
 
+/* Study options of the loop: "detector" (Mueller-Muller on 0 q, 1 q before
+ * the b[1] feedback, 2 the FFE output z, all in q units, or 3 the precursor
+ * alone, -d[m] * err[m - 1]), "integ_bits" (saturation width of the
+ * integral register, 0 none), "pacc_bits" (of the phase accumulator), "step_bits"
+ * (a step when the accumulator reaches +-2^step_bits), "pinned" (mask of FFE
+ * taps that keep their start value) and "ffe_extra_shift" (every FFE update
+ * scaled by a further 2^-shift). Unknown keys abort. */
+void hek_twin_timing_option(const char *key, double value);
+
+/* mean of each detector's output over the symbols since the last restart
+   (q, q before b[1], z, precursor); returns the symbol count */
+long long hek_twin_detector_means(double mean[4], int restart);
+
 #ifdef __cplusplus
 }
 #endif

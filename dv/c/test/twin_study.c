@@ -25,6 +25,9 @@
 #define CYCLES_PER_SYMBOL 10
 #define CONVERGE_LIMIT 200000
 #define PULSE_LAGS 64
+#define MAX_OPTIONS 16
+#define SWEEP_SETTLE 256
+#define SWEEP_SYMBOLS 4096
 
 enum study { STUDY_PROBE_INIT, STUDY_MASTER, STUDY_SLAVE };
 
@@ -48,6 +51,11 @@ static struct {
   long long hold;
   long long trace;
   int pulse;
+  long long sweep;
+  int follow_twin;
+  char option_key[MAX_OPTIONS][32];
+  double option_value[MAX_OPTIONS];
+  int option_count;
   struct reg_write writes[MAX_WRITES];
   int write_count;
   unsigned ctrl;
@@ -103,6 +111,19 @@ static struct {
   long long twin_hold;
   long long twin_data_slot;
 
+  /* manual steps from the driver, and the detector sweep */
+  int inject;
+  int sweep_index;
+  long long sweep_next;
+
+  /* FFE taps and phase steps over the measured symbols */
+  long long measure_first;
+  int steps_at_first;
+  int steps_at_last;
+  double ffe_min[16];
+  double ffe_max[16];
+  double ffe_start[16];
+
   /* far-end response at our sampling instants, by symbol lag and phase */
   double pulse[PULSE_LAGS][2];
   long long pulse_samples[2];
@@ -126,6 +147,7 @@ static void usage(void) {
           "usage: twin_study --test probe_init|master|slave --cable NAME|PATH [--ppm X]\n"
           "  [--seed N] [--symbols N] [--window N] [--noise-db X] [--write REG=VALUE]...\n"
           "  [--loop 0|1] [--symmetric PAIRS] [--hold N] [--trace N] [--pulse 0|1] [--cases DIR]\n"
+          "  [--timing KEY=VALUE]... [--sweep N] [--follow model|twin]\n"
           "REG is a register name (EC_GEAR, FFE_GEAR, CTRL, ...) or a byte offset.\n");
   exit(2);
 }
@@ -201,6 +223,24 @@ static void parse_options(int argc, char **argv) {
       opt.hold = atoll(value);
     } else if (strcmp(argv[i], "--pulse") == 0) {
       opt.pulse = atoi(value);
+    } else if (strcmp(argv[i], "--sweep") == 0) {
+      opt.sweep = atoll(value);
+    } else if (strcmp(argv[i], "--follow") == 0) {
+      if (strcmp(value, "twin") == 0) {
+        opt.follow_twin = 1;
+      } else if (strcmp(value, "model") == 0) {
+        opt.follow_twin = 0;
+      } else {
+        usage();
+      }
+    } else if (strcmp(argv[i], "--timing") == 0) {
+      const char *equal = strchr(value, '=');
+      size_t length = equal == NULL ? 0 : (size_t)(equal - value);
+      if (opt.option_count == MAX_OPTIONS || length == 0 || length >= sizeof(opt.option_key[0])) usage();
+      memcpy(opt.option_key[opt.option_count], value, length);
+      opt.option_key[opt.option_count][length] = '\0';
+      opt.option_value[opt.option_count] = strtod(equal + 1, NULL);
+      opt.option_count++;
     } else if (strcmp(argv[i], "--trace") == 0) {
       opt.trace = atoll(value);
     } else if (strcmp(argv[i], "--write") == 0) {
@@ -335,7 +375,31 @@ static void twin_data_criterion(long long n, int d, double err) {
   } else {
     sim.twin_hold = 0;
   }
-  if (sim.twin_hold >= (1LL << hold_exp)) sim.twin_data_slot = n + 3;
+  if (sim.twin_hold >= (1LL << hold_exp)) {
+    sim.twin_data_slot = n + 3;
+    if (opt.follow_twin && opt.study != STUDY_PROBE_INIT) {
+      sim.end_slot = sim.twin_data_slot + opt.symbols;
+      sim.measure_first = sim.twin_data_slot;
+    }
+  }
+}
+
+/* FFE tap range and net phase steps over the measured symbols */
+static void track_measure(long long n) {
+  int i;
+  if (sim.measure_first < 0 || n < sim.measure_first) return;
+  for (i = 0; i < 16; i++) {
+    double f = hek_twin_ffe_tap(i);
+    if (n == sim.measure_first) {
+      sim.ffe_min[i] = f;
+      sim.ffe_max[i] = f;
+      sim.ffe_start[i] = f;
+    }
+    if (f < sim.ffe_min[i]) sim.ffe_min[i] = f;
+    if (f > sim.ffe_max[i]) sim.ffe_max[i] = f;
+  }
+  if (n == sim.measure_first) sim.steps_at_first = hek_chan_pi_steps();
+  sim.steps_at_last = hek_chan_pi_steps();
 }
 
 static void on_slicer(long long n, long long d, long long err) {
@@ -353,6 +417,7 @@ static void on_slicer(long long n, long long d, long long err) {
   sim.e_twin[i] = (float)(q_twin - SLICER_LEVEL * d_twin);
   sim.last_symbol = n;
   twin_data_criterion(n, d_twin, sim.e_twin[i]);
+  track_measure(n);
 }
 
 static void on_phase(long long slot, int phase) {
@@ -372,13 +437,17 @@ static void on_phase(long long slot, int phase) {
   if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) {
     sim.converge_slot = slot;
     hek_chan_config("far_start", (double)sim.cycle / CYCLES_PER_SYMBOL);
+    if (opt.follow_twin && opt.study != STUDY_PROBE_INIT) sim.end_slot = slot + 100000 + opt.symbols;
     if (opt.study == STUDY_PROBE_INIT) {
       sim.end_slot = slot + opt.symbols + opt.window;
     }
   }
   if (phase == HEK_PHASE_DATA && sim.data_slot < 0) {
     sim.data_slot = slot;
-    if (opt.study != STUDY_PROBE_INIT) sim.end_slot = slot + opt.symbols;
+    if (opt.study != STUDY_PROBE_INIT && !opt.follow_twin) {
+      sim.end_slot = slot + opt.symbols;
+      sim.measure_first = slot;
+    }
   }
   if (opt.study == STUDY_PROBE_INIT && sim.converge_slot >= 0) {
     if (slot == sim.converge_slot + opt.symbols) {
@@ -426,6 +495,11 @@ static void run_cycle(void) {
       pi_step = 1;
       pi_dir = (int)a;
     }
+  }
+  if (!pi_step && sim.inject != 0 && sim.cycle % CYCLES_PER_SYMBOL == 0) {
+    pi_step = 1;
+    pi_dir = sim.inject < 0;
+    sim.inject += sim.inject < 0 ? 1 : -1;
   }
   while (hek_model_pop(HEK_S_RESID, &index, &a, &b, &c)) {
     on_residual(index, (int)a);
@@ -506,6 +580,67 @@ static struct symbol_result measure_symbols(const signed char *d, const float *e
   return r;
 }
 
+/* Detector sweep: with the equalizer frozen, walk the phase in steps from the
+   driver and print each detector's mean at every offset. */
+static const int sweep_offsets[] = {0, 4, 8, 16, 24, 32, 0, -4, -8, -16, -24, -32, 0};
+
+static void sweep_step(void) {
+  static long long last_slot = -1;
+  static int offset;
+  static int measuring;
+  long long slot = hek_model_slot();
+  int count = (int)(sizeof(sweep_offsets) / sizeof(sweep_offsets[0]));
+  if (sim.converge_slot < 0 || slot == last_slot) return;
+  last_slot = slot;
+  if (sim.sweep_index < 0) {
+    if (slot < sim.converge_slot + opt.sweep) return;
+    write_both(HEK_CTRL, opt.ctrl | HEK_CTRL_FFE_FREEZE_MASK | HEK_CTRL_DFE_FREEZE_MASK |
+                             HEK_CTRL_TIMING_FREEZE_MASK);
+    printf("sweep: equalizer and loop frozen at slot %lld, b1 %.1f, taps", slot, 16.0 * hek_twin_dfe_tap(0));
+    {
+      int i;
+      for (i = 0; i < 8; i++) printf(" %+.4f", hek_twin_ffe_tap(i));
+    }
+    printf("\n");
+    sim.sweep_index = 0;
+    sim.inject = sweep_offsets[0];
+    offset = sweep_offsets[0];
+    measuring = 0;
+    sim.sweep_next = slot + 64 + SWEEP_SETTLE;
+    return;
+  }
+  if (sim.sweep_index >= count || slot < sim.sweep_next) return;
+  if (!measuring) {
+    double mean[4];
+    hek_twin_detector_means(mean, 1);
+    measuring = 1;
+    sim.sweep_next = slot + SWEEP_SYMBOLS;
+    return;
+  }
+  {
+    double mean[4];
+    double sum = 0.0;
+    long long n;
+    long long symbols = hek_twin_detector_means(mean, 1);
+    for (n = slot - SWEEP_SYMBOLS; n < slot - 4; n++) {
+      double e = sim.e_twin[n - sim.converge_slot];
+      sum += e * e;
+    }
+    printf("sweep offset %+3d steps (later positive): mean u on q %9.1f, q before b1 %9.1f, z %9.1f, precursor %9.1f over %lld symbols, twin snr %.2f dB\n",
+           offset, mean[0], mean[1], mean[2], mean[3], symbols,
+           db10((2.0 / 3.0) * SLICER_LEVEL * SLICER_LEVEL * (double)(SWEEP_SYMBOLS - 4) / sum));
+  }
+  measuring = 0;
+  sim.sweep_index++;
+  if (sim.sweep_index >= count) {
+    sim.done = 1;
+    return;
+  }
+  sim.inject = sweep_offsets[sim.sweep_index] - offset;
+  offset = sweep_offsets[sim.sweep_index];
+  sim.sweep_next = slot + abs(sim.inject) + SWEEP_SETTLE;
+}
+
 static void print_command(int argc, char **argv) {
   int i;
   printf("command:");
@@ -527,7 +662,12 @@ static void trace_line(void) {
   for (i = main_tap - 2; i <= main_tap + 2; i++) {
     if (i >= 0 && i < 16) printf(" %+.4f/%+.4f", hek_model_ffe_tap(i) / 262144.0, hek_twin_ffe_tap(i));
   }
-  printf(" dfe1 %d/%.1f\n", hek_model_dfe_tap(0), 16.0 * hek_twin_dfe_tap(0));
+  printf(" dfe1 %d/%.1f", hek_model_dfe_tap(0), 16.0 * hek_twin_dfe_tap(0));
+  {
+    double mean[4];
+    hek_twin_detector_means(mean, 1);
+    printf(" u %.0f %.0f %.0f %.0f\n", mean[0], mean[1], mean[2], mean[3]);
+  }
 }
 
 /* per-block error counts, to show where a slip or a burst happened */
@@ -561,6 +701,28 @@ static void print_blocks(const struct symbol_result *model, const struct symbol_
            twin_errors, twin_late,
            db10((2.0 / 3.0) * SLICER_LEVEL * SLICER_LEVEL * (double)(stop - start + 1) / twin_sum));
   }
+}
+
+/* net steps and FFE tap ranges over the measured symbols */
+static void print_loop(long long first, long long last) {
+  int main_tap = (int)HEK_GET(opt.ctrl, HEK_CTRL_FFE_MAIN);
+  double expected = -opt.ppm * 1e-6 * 64.0 * (double)(last - first + 1);
+  double side = 0.0;
+  int i;
+  if (sim.measure_first < 0 || sim.measure_first != first) {
+    printf("LOOP no tap record for the measured symbols\n");
+    return;
+  }
+  printf("ffe range over the measured symbols:");
+  for (i = 0; i < 16; i++) {
+    double range = sim.ffe_max[i] - sim.ffe_min[i];
+    if (i < 8) printf(" %d:%+.3f..%+.3f", i, sim.ffe_min[i], sim.ffe_max[i]);
+    if (i != main_tap && range > side) side = range;
+  }
+  printf("\n");
+  printf("LOOP steps %d expected %.1f side_excursion %.4f taps_m1_m_p1 %+.4f %+.4f %+.4f\n",
+         sim.steps_at_last - sim.steps_at_first, expected, side, hek_twin_ffe_tap(main_tap - 1),
+         hek_twin_ffe_tap(main_tap), hek_twin_ffe_tap(main_tap + 1));
 }
 
 static void report(void) {
@@ -623,7 +785,11 @@ static void report(void) {
     long long last = sim.last_symbol;
     struct symbol_result model;
     struct symbol_result twin;
-    if (sim.data_slot >= 0) {
+    if (opt.follow_twin && sim.twin_data_slot >= 0) {
+      first = sim.twin_data_slot;
+    } else if (opt.follow_twin) {
+      first = sim.converge_slot + 60000 < last ? sim.converge_slot + 60000 : last - SYNC_SYMBOLS;
+    } else if (sim.data_slot >= 0) {
       printf("model DATA %lld symbols after probe end (target 60000): %s\n", sim.data_slot - probe_end,
              sim.data_slot - probe_end <= 60000 ? "met" : "NOT met");
       first = sim.data_slot;
@@ -631,8 +797,12 @@ static void report(void) {
       printf("model DATA not reached (target 60000 symbols after probe end): NOT met\n");
       first = sim.converge_slot + 60000 < last ? sim.converge_slot + 60000 : last - SYNC_SYMBOLS;
     }
+    if (opt.follow_twin && sim.data_slot >= 0) {
+      printf("model DATA %lld symbols after probe end\n", sim.data_slot - probe_end);
+    }
     if (sim.twin_data_slot >= 0) {
-      printf("twin DATA criterion met %lld symbols after probe end\n", sim.twin_data_slot - probe_end);
+      printf("twin DATA criterion met %lld symbols after probe end (target 60000): %s\n",
+             sim.twin_data_slot - probe_end, sim.twin_data_slot - probe_end <= 60000 ? "met" : "NOT met");
     } else {
       printf("twin DATA criterion not met\n");
     }
@@ -656,6 +826,7 @@ static void report(void) {
            sim.data_slot >= 0 ? sim.data_slot - probe_end : -1,
            sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, model.snr_db, twin.snr_db,
            model.errors, twin.errors, model.count, hek_chan_pi_steps());
+    print_loop(first, last);
   }
 }
 
@@ -681,6 +852,8 @@ int main(int argc, char **argv) {
   sim.data_slot = -1;
   sim.end_slot = -1;
   sim.twin_data_slot = -1;
+  sim.measure_first = -1;
+  sim.sweep_index = -1;
   sim.pcs_symbol = random_pam3();
   sim.d_model = calloc(MAX_SYMBOLS, 1);
   sim.d_twin = calloc(MAX_SYMBOLS, 1);
@@ -694,6 +867,7 @@ int main(int argc, char **argv) {
   hek_model_reset();
   hek_twin_reset();
   hek_twin_timing_config(opt.loop, opt.symmetric, opt.hold);
+  for (i = 0; i < opt.option_count; i++) hek_twin_timing_option(opt.option_key[i], opt.option_value[i]);
   hek_model_stream_enable(HEK_S_EQIN, 0);
   hek_model_stream_enable(HEK_S_FFE, 0);
   hek_model_stream_enable(HEK_S_DECISION, 0);
@@ -711,6 +885,7 @@ int main(int argc, char **argv) {
   next_trace = opt.trace;
   while (!sim.done) {
     run_cycle();
+    if (opt.sweep > 0) sweep_step();
     if (opt.trace > 0 && sim.converge_slot >= 0 && hek_model_slot() - sim.converge_slot >= next_trace) {
       trace_line();
       next_trace += opt.trace;
