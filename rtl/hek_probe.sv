@@ -238,8 +238,9 @@ module hek_probe
   assign cmd_written = cmd_i.start || cmd_i.stop;
   assign cmd_now = cmd_written || cmd_pending_q;
   assign cmd_stop_now = cmd_written ? cmd_i.stop : cmd_stop_q;
+  // cmd_i comes one cycle after the write completes, and the 12 cycles count from the write
   assign cmd_deadline = cmd_pending_q && !cmd_written
-      && (cmd_wait_q == CmdWaitWidth'(CmdWaitCycles - 1));
+      && (cmd_wait_q == CmdWaitWidth'(CmdWaitCycles - 2));
   assign cmd_apply = cmd_now && (slot_end || cmd_deadline);
 
   always_comb begin

@@ -7,7 +7,9 @@ module hek_probe_tb;
   localparam longint BlockPairs = 64;
   localparam longint TimeoutUnit = 1024;
   localparam longint LossCycles = 32;
-  localparam longint CmdCycles = 12;
+  // the command pulse comes one cycle after its write completes, and the 12 cycles count
+  // from the write
+  localparam longint CmdCycles = 11;
   localparam longint AttemptToLoad = 32863;
   localparam longint CheckBase = 32891;
 
