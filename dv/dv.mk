@@ -55,3 +55,15 @@ test:
 	@test -n '$(SIM_RUN_$(SIM))' || { echo "no run rule for SIM=$(SIM)"; exit 1; }
 	$(SIM_RUN_$(SIM))
 endif
+
+# unit testbenches: make unit, or make unit GROUP=ec (groups of dv/scripts/run_unit.sh)
+UNIT_GROUPS := probe ec front dfe regs
+.PHONY: unit mutants
+unit:
+	@for group in $(if $(GROUP),$(GROUP),$(UNIT_GROUPS)); do \
+	  dv/scripts/run_unit.sh $$group rtl $(BUILD)/unit/$$group || exit 1; \
+	done
+
+# the planted test bugs of dv/mutants, each against the test in its row
+mutants:
+	dv/mutants/run.sh $(BUILD)/mutants $(JOBS)

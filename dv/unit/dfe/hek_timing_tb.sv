@@ -363,4 +363,14 @@ module hek_timing_tb;
     $finish;
   end
 
+
+  // cycle watchdog: a run that outlasts it has hung
+  localparam int unsigned WatchdogCycles = 20000000;
+  int unsigned watchdog_count = 0;
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WatchdogCycles)
+      $fatal(1, "watchdog: no verdict after %0d cycles", WatchdogCycles);
+  end
+
 endmodule

@@ -742,4 +742,14 @@ module tb_ec;
     $finish;
   end
 
+
+  // cycle watchdog: a run that outlasts it has hung
+  localparam int unsigned WatchdogCycles = 50000000;
+  int unsigned watchdog_count = 0;
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WatchdogCycles)
+      $fatal(1, "watchdog: no verdict after %0d cycles", WatchdogCycles);
+  end
+
 endmodule
