@@ -424,6 +424,13 @@ pulse when pair m belongs to DATA and the phase is still DATA when the decision 
 made (slot m + 2). The decision is made in slot m + 2, so a retrain or link loss at
 a slot boundary cuts the stream cleanly, with no decision repeated or torn.
 
+In master mode the arriving signal's phase is set by the cable, so a main tap on
+the weaker T/2 phase can leave a closed eye that a delay-preserving FFE never
+opens. The rule, not built yet, is that in master mode the main tap starts on the
+phase with the larger mean abs(r) over the first AGC block and the FFE adapts
+freely, while the delay constraint of timing recovery applies in slave mode only.
+Until then ``FFE_MAIN`` must be set for the cable.
+
 Timing recovery
 ---------------
 
@@ -556,6 +563,19 @@ restart begin at the next slot start. RETRIES_LEFT resets to 0. Every write of
 ``HEK_TRAIN`` also writes RETRIES, which is used at the next START. A START from DATA is a retrain: decisions stop at
 that boundary and QUIET begins. The phase machine's timers count slots, so a phase
 that waits on slots ends only through strobe loss, START or STOP when strobes stop.
+
+Two PHYs on one line
+~~~~~~~~~~~~~~~~~~~~
+
+This part is not built yet, and the model and RTL follow the table above until it
+is. When both ends of a link use this block, the one that finishes LOAD first
+transmits and keeps the other in QUIET, so neither reaches DATA. The rule is that
+the master probes first. After its residual check passes it holds its taps and
+stays silent in a HOLD phase while the slave probes. It leaves HOLD for CONVERGE a
+fixed time after it first sees far-end energy, long enough for the slave's probe,
+load and residual check. The slave goes from its residual check to CONVERGE as
+now. A master that sees no far-end energy within the QUIET timeout fails the
+attempt with cause TIMEOUT.
 
 Fail causes
 ~~~~~~~~~~~

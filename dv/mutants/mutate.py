@@ -94,10 +94,15 @@ def apply(row, dest):
     shutil.copytree(ROOT / "rtl", dest, dirs_exist_ok=True)
     path = Path(dest) / f"{unit}.sv"
     lines = path.read_text().splitlines()
-    if lines[int(number) - 1].strip() != old.strip():
-        print(f"line {unit}:{number} has changed", file=sys.stderr)
-        sys.exit(3)
-    lines[int(number) - 1] = new
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old.strip():
+        # the line may have moved; it is gone unless its text is found exactly once
+        matches = [i for i, text in enumerate(lines) if text.strip() == old.strip()]
+        if len(matches) != 1:
+            print(f"line {unit}:{number} is gone", file=sys.stderr)
+            sys.exit(3)
+        index = matches[0]
+    lines[index] = new
     path.write_text("\n".join(lines) + "\n")
 
 
