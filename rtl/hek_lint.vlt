@@ -22,3 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hek_*.sv" -match "Bits of signal are not
 // These two exist only as probe points for the testbench.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hek_top.sv" -match "Signal is not used: 'phase'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hek_top.sv" -match "Signal is not used: 'ec_loaded'"
+
+// The FFE uses only the sign of the slicer error.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hek_ffe.sv" -match "Bits of signal are not used: 'slicer_i'*"

@@ -1,0 +1,385 @@
+// Unit testbench of hek_ffe against a symbol-level reference written from the specification
+`timescale 1ns / 1ps
+
+module hek_ffe_tb;
+  import hek_pkg::*;
+
+  localparam int unsigned MaxSymbols = 4096;
+  localparam int unsigned RunningBound = 2 * (PairGapMax + 1);
+  localparam int unsigned StoppedBound = 20;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  hek_ctl_t ctl;
+  hek_cfg_t cfg;
+  hek_rsample_t eq;
+  hek_slicer_t slicer;
+  hek_coef_req_t coef_req;
+  hek_ffe_out_t ffe_out;
+  hek_coef_rsp_t coef_rsp;
+
+  hek_ffe u_dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_ni),
+      .ctl_i     (ctl),
+      .cfg_i     (cfg),
+      .eq_i      (eq),
+      .slicer_i  (slicer),
+      .coef_req_i(coef_req),
+      .ffe_o     (ffe_out),
+      .coef_rsp_o(coef_rsp)
+  );
+
+  always #5 clk = ~clk;
+
+  // reference state
+  longint taps[NumFfeTaps];
+  longint r_hist[MaxSymbols][2];
+  longint err_hist[MaxSymbols];
+  bit data_hist[MaxSymbols];
+  bit freeze_hist[MaxSymbols];
+  hek_gears_t gears_hist[MaxSymbols];
+  int symbols_driven;
+  int symbols_seen;
+  int errors = 0;
+  int checked_z = 0;
+  int checked_reads = 0;
+  int saturated_high = 0;
+  int saturated_low = 0;
+  int saturated_z = 0;
+  int updates = 0;
+  bit monitor_on = 1'b0;
+  bit err_mode_const = 1'b0;
+  longint cycle = 0;
+  longint insert_cycle = 0;
+
+  always @(posedge clk) cycle++;
+
+  function automatic longint sat(longint value, int bits);
+    longint hi = (longint'(1) <<< (bits - 1)) - 1;
+    longint lo = -(longint'(1) <<< (bits - 1));
+    if (value > hi) return hi;
+    if (value < lo) return lo;
+    return value;
+  endfunction
+
+  function automatic longint rand_range(longint lo, longint hi);
+    return lo + longint'($urandom_range(32'(hi - lo)));
+  endfunction
+
+  function automatic longint sample_at(int m, int i);
+    int n = m - i / 2;
+    if (n < 0) return 0;
+    return r_hist[n][1-i%2];
+  endfunction
+
+  function automatic int gear_of(hek_gears_t g, longint age);
+    longint end0 = longint'(1) <<< g.g0.dur;
+    longint end1 = end0 + (longint'(1) <<< g.g1.dur);
+    if (age < end0) return int'(g.g0.shift);
+    if (age < end1) return int'(g.g1.shift);
+    return int'(g.g2.shift);
+  endfunction
+
+  function automatic longint absval(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic longint sign_of(longint value);
+    return value > 0 ? 1 : value < 0 ? -1 : 0;
+  endfunction
+
+  function automatic longint expected_z(int m);
+    longint sum = 0;
+    for (int i = 0; i < NumFfeTaps; i++) begin
+      sum += (taps[i] >>> 6) * sample_at(m, i);
+    end
+    return sat(sum >>> 12, FfeOutWidth);
+  endfunction
+
+  // the words after the update driven by err[k]
+  function automatic void updated_taps(int k, ref longint next[NumFfeTaps]);
+    int shift = gear_of(gears_hist[k+2], longint'(k));
+    for (int i = 0; i < NumFfeTaps; i++) begin
+      if (k >= 0 && !freeze_hist[k+2]) begin
+        next[i] = sat(
+            next[i] - sign_of(
+                err_hist[k]
+            ) * sign_of(
+                sample_at(k, i)
+            ) * (absval(
+                sample_at(k, i)
+            ) >> shift),
+            FfeWordWidth
+        );
+      end
+    end
+  endfunction
+
+  function automatic void start_values(int main_tap);
+    for (int i = 0; i < NumFfeTaps; i++) taps[i] = i == main_tap ? (longint'(1) <<< 18) : 0;
+  endfunction
+
+  // slicer error for symbol m, some cycles after z[m]
+  task automatic send_error(int m);
+    int delay = int'($urandom_range(3));
+    repeat (delay) @(posedge clk);
+    #2;
+    slicer.valid = 1'b1;
+    slicer.err   = SlicerWidth'(err_hist[m]);
+    slicer.data  = data_hist[m];
+    @(posedge clk);
+    #2;
+    slicer.valid = 1'b0;
+  endtask
+
+  function automatic longint next_error();
+    if (err_mode_const) return 1000;
+    case ($urandom_range(
+        7
+    ))
+      0: return 0;
+      1: return -(longint'(1) <<< 19);
+      default: return rand_range(-30000, 30000);
+    endcase
+  endfunction
+
+  // monitor: every z against the reference, then the update of its pass
+  always @(negedge clk) begin
+    if (rst_ni && monitor_on && ffe_out.valid) begin
+      longint want;
+      longint next[NumFfeTaps];
+      int m;
+      m = symbols_seen;
+      if (m >= symbols_driven) begin
+        $error("z with no symbol driven");
+        errors++;
+      end else begin
+        want = expected_z(m);
+        if (want == 8191 || want == -8192) saturated_z++;
+        checked_z++;
+        if (longint'(ffe_out.value) != want || ffe_out.data != data_hist[m]) begin
+          $error("z[%0d]: got %0d data %0d, want %0d data %0d", m, ffe_out.value, ffe_out.data,
+                 want, data_hist[m]);
+          errors++;
+        end
+        next = taps;
+        updated_taps(m - 2, next);
+        for (int i = 0; i < NumFfeTaps; i++) begin
+          if (next[i] != taps[i]) updates++;
+          if (next[i] != taps[i] && next[i] == 524287) saturated_high++;
+          if (next[i] != taps[i] && next[i] == -524288) saturated_low++;
+          taps[i] = next[i];
+        end
+        err_hist[m] = next_error();
+        symbols_seen++;
+        fork
+          send_error(m);
+        join_none
+      end
+    end
+  end
+
+  // drive the symbols of one run
+  task automatic drive_symbols(int count, bit data, int stop_after);
+    for (int k = 0; k < count; k++) begin
+      int m = symbols_driven;
+      // phase-1 samples 9 to 12 cycles apart, the phase-0 sample anywhere between
+      int spacing = PairGapMin + int'($urandom_range(3));
+      int lead = 1 + int'($urandom_range(32'(spacing - 2)));
+      r_hist[m][0] = rand_range(-2048, 2047);
+      r_hist[m][1] = rand_range(-2048, 2047);
+      if (err_mode_const) begin
+        r_hist[m][0] = rand_range(1500, 2047);
+        r_hist[m][1] = rand_range(-2048, -1500);
+      end
+      data_hist[m] = data;
+      // configuration changes land between passes
+      if (!err_mode_const && $urandom_range(40) == 0) cfg.ffe_freeze = !cfg.ffe_freeze;
+      freeze_hist[m] = cfg.ffe_freeze;
+      gears_hist[m]  = cfg.ffe_gears;
+      repeat (lead - 1) @(posedge clk);
+      #1;
+      eq.valid = 1'b1;
+      eq.phase = 1'b0;
+      eq.data  = data;
+      eq.value = EqWidth'(r_hist[m][0]);
+      @(posedge clk);
+      #1;
+      eq.valid = 1'b0;
+      eq.value = 'x;
+      repeat (spacing - lead - 1) @(posedge clk);
+      #1;
+      eq.valid = 1'b1;
+      eq.phase = 1'b1;
+      eq.value = EqWidth'(r_hist[m][1]);
+      @(posedge clk);
+      #1;
+      symbols_driven++;
+      insert_cycle = cycle;
+      eq.valid = 1'b0;
+      eq.value = 'x;
+      if (k == stop_after) break;
+    end
+  endtask
+
+  // readback of one word, checked against the reference at the capture
+  task automatic read_tap(int index, int bound);
+    int waited = 0;
+    longint next[NumFfeTaps];
+    longint old_value;
+    int done;
+    @(posedge clk);
+    #1;
+    coef_req.start = 1'b1;
+    coef_req.bank  = BankFfe;
+    coef_req.index = 8'(index);
+    @(posedge clk);
+    #1;
+    coef_req.start = 1'b0;
+    while (!coef_rsp.valid) begin
+      @(negedge clk);
+      if (coef_rsp.valid) break;
+      waited++;
+      if (waited > 64) break;
+    end
+    if (!coef_rsp.valid) begin
+      $error("readback of f[%0d] never answered", index);
+      errors++;
+      return;
+    end
+    // A word passes the head once in each 8-cycle pass and is captured before its update,
+    // so the capture sees the updates of every pass that has ended, including those whose
+    // z has not come out yet.
+    done = symbols_driven - symbols_seen;
+    if (done > 0 && cycle - insert_cycle < PassCycles) done--;
+    next = taps;
+    for (int k = 0; k < done; k++) updated_taps(symbols_seen + k - 2, next);
+    old_value = next[index];
+    checked_reads++;
+    if (waited > bound) begin
+      $error("readback of f[%0d] took %0d cycles, bound %0d", index, waited, bound);
+      errors++;
+    end
+    if (longint'(coef_rsp.data) != old_value) begin
+      $error("readback of f[%0d]: got %0d, want %0d", index, coef_rsp.data, old_value);
+      errors++;
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic converge(int main_tap);
+    @(posedge clk);
+    #1;
+    cfg.ffe_main = 4'(main_tap);
+    ctl.phase = PhConverge;
+    ctl.converge_start = 1'b1;
+    start_values(main_tap);
+    @(posedge clk);
+    #1;
+    ctl.converge_start = 1'b0;
+    // the first phase-1 sample of CONVERGE comes at the end of its slot
+    repeat (PairGapMin) @(posedge clk);
+    // symbols of this run are numbered from zero
+    symbols_driven = 0;
+    symbols_seen   = 0;
+  endtask
+
+  task automatic reset_all();
+    rst_ni = 1'b0;
+    eq = '0;
+    slicer = '0;
+    coef_req = '0;
+    ctl = '0;
+    ctl.phase = PhIdle;
+    repeat (3) @(posedge clk);
+    #1 rst_ni = 1'b1;
+  endtask
+
+  // the first request comes with the phase change, while the last pass may still run
+  task automatic stop_and_read();
+    #1 ctl.phase = PhQuiet;
+    read_tap(int'($urandom_range(NumFfeTaps - 1)), StoppedBound);
+    repeat (int'($urandom_range(12))) @(posedge clk);
+    wait (symbols_seen == symbols_driven);
+    for (int k = 0; k < 6; k++) begin
+      read_tap(int'($urandom_range(NumFfeTaps - 1)), StoppedBound);
+    end
+    #1 ctl.phase = PhData;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cfg = CfgReset;
+    reset_all();
+
+    // a request before any CONVERGE is answered
+    read_tap(5, StoppedBound);
+    monitor_on = 1'b1;
+
+    // run 1: default gears, random errors, readbacks while running and stopped
+    converge(int'($urandom_range(NumFfeTaps - 1)));
+    fork
+      drive_symbols(300, 1'b0, -1);
+      for (int k = 0; k < 10; k++) begin
+        repeat (50 + int'($urandom_range(100))) @(posedge clk);
+        read_tap(int'($urandom_range(NumFfeTaps - 1)), RunningBound);
+      end
+    join
+    stop_and_read();
+    drive_symbols(300, 1'b1, -1);
+    repeat (30) @(posedge clk);
+    stop_and_read();
+
+    // run 2: large steps with one error sign, so taps and z saturate, then reset mid-pass
+    cfg.ffe_gears = '{
+        g0: '{dur: 4'd9, shift: 4'd0},
+        g1: '{dur: 4'd4, shift: 4'd3},
+        g2: '{dur: 4'd0, shift: 4'd1}
+    };
+    cfg.ffe_freeze = 1'b0;
+    err_mode_const = 1'b1;
+    converge(int'($urandom_range(NumFfeTaps - 1)));
+    drive_symbols(700, 1'b0, -1);
+    err_mode_const = 1'b0;
+    drive_symbols(50, 1'b1, 30);
+    repeat (3) @(posedge clk);
+    monitor_on = 1'b0;
+    reset_all();
+    monitor_on = 1'b1;
+
+    // run 3: after the reset, a fresh start with the history cleared
+    cfg = CfgReset;
+    cfg.ffe_gears = '{
+        g0: '{dur: 4'd3, shift: 4'd2},
+        g1: '{dur: 4'd5, shift: 4'd5},
+        g2: '{dur: 4'd0, shift: 4'd9}
+    };
+    converge(int'($urandom_range(NumFfeTaps - 1)));
+    drive_symbols(400, 1'b1, -1);
+    repeat (30) @(posedge clk);
+    stop_and_read();
+
+    repeat (20) @(posedge clk);
+    if (symbols_seen != symbols_driven) begin
+      $error("%0d symbols driven, %0d outputs", symbols_driven, symbols_seen);
+      errors++;
+    end
+    if (saturated_high == 0 || saturated_low == 0 || saturated_z == 0 || checked_reads < 25
+        || updates == 0) begin
+      $error(
+          "too little covered: %0d and %0d taps saturated, %0d z saturated, %0d reads, %0d updates",
+          saturated_high, saturated_low, saturated_z, checked_reads, updates);
+      errors++;
+    end
+    $display(
+        "hek_ffe_tb: %0d z, %0d reads, %0d updates, %0d and %0d taps saturated, %0d z saturated",
+        checked_z, checked_reads, updates, saturated_high, saturated_low, saturated_z);
+    if (errors == 0) $display("hek_ffe_tb: PASS");
+    else $fatal(1, "hek_ffe_tb: FAIL with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,410 @@
+// Sixteen-tap T/2 feed-forward equalizer with sign-error LMS.
+// The taps sit in two rotating banks of eight words, even taps on the phase-1 samples and
+// odd taps on the phase-0 samples, each bank with its own multiplier and LMS adder. The
+// arrival of a pair's phase-1 sample starts an 8-cycle pass in which every word passes the
+// head once, feeding the multiplier, and returns to the tail updated by err[m-2].
+module hek_ffe
+  import hek_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  hek_ctl_t      ctl_i,
+    input  hek_cfg_t      cfg_i,
+    input  hek_rsample_t  eq_i,
+    input  hek_slicer_t   slicer_i,
+    input  hek_coef_req_t coef_req_i,
+    output hek_ffe_out_t  ffe_o,
+    output hek_coef_rsp_t coef_rsp_o
+);
+
+  `include "hek_assert.svh"
+
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned BankWords = NumFfeTaps / NumBanks;
+  localparam int unsigned HeadWidth = $clog2(BankWords);
+  localparam int unsigned TapIndexWidth = $clog2(NumFfeTaps);
+  localparam int unsigned LmsLag = 2;
+  localparam int unsigned HistDepth = BankWords + LmsLag;
+  localparam int unsigned ProductWidth = EqWidth + FfeCoefWidth;
+  localparam int unsigned PairWidth = ProductWidth + 1;
+  localparam int unsigned AccWidth = ProductWidth + TapIndexWidth;
+  localparam int unsigned OutShift = 12;
+  localparam int unsigned UpdateWidth = FfeWordWidth + 1;
+  localparam int unsigned UnitTapBit = 18;
+  localparam int unsigned ErrQueueDepth = 2;
+  localparam int unsigned ErrCountWidth = 2;
+  localparam int unsigned IdleWait = 7;
+  localparam int unsigned IdleWidth = 3;
+
+  localparam logic signed [FfeWordWidth-1:0] WordZero = '0;
+  localparam logic signed [FfeWordWidth-1:0] UnitTap = FfeWordWidth'(1) << UnitTapBit;
+  localparam logic signed [FfeWordWidth-1:0] WordMax = $signed({1'b0, {(FfeWordWidth - 1) {1'b1}}});
+  localparam logic signed [FfeWordWidth-1:0] WordMin = $signed({1'b1, {(FfeWordWidth - 1) {1'b0}}});
+  localparam logic signed [FfeOutWidth-1:0] OutMax = $signed({1'b0, {(FfeOutWidth - 1) {1'b1}}});
+  localparam logic signed [FfeOutWidth-1:0] OutMin = $signed({1'b1, {(FfeOutWidth - 1) {1'b0}}});
+  localparam int unsigned OutFullWidth = AccWidth - OutShift;
+
+  function automatic logic signed [FfeWordWidth-1:0] sat_word(logic signed [UpdateWidth-1:0] value);
+    if (value > UpdateWidth'(WordMax)) begin
+      return WordMax;
+    end
+    if (value < UpdateWidth'(WordMin)) begin
+      return WordMin;
+    end
+    return $signed(value[FfeWordWidth-1:0]);
+  endfunction
+
+  // pass control
+  logic pass_q;
+  logic [HeadWidth-1:0] head_q;
+  logic insert;
+  logic idle_turn;
+  logic rotate;
+  logic pass_end;
+
+  assign insert   = eq_i.valid && eq_i.phase;
+  assign pass_end = pass_q && head_q == HeadWidth'(BankWords - 1);
+  assign rotate   = pass_q || idle_turn;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q <= 1'b0;
+      head_q <= '0;
+    end else begin
+      if (insert) begin
+        pass_q <= 1'b1;
+      end else if (pass_end) begin
+        pass_q <= 1'b0;
+      end
+      if (rotate) begin
+        head_q <= head_q + 1'b1;
+      end
+    end
+  end
+
+  // sample history, one ring per bank
+  // Position 0 feeds the multiplier and position 2 the LMS adder. A pass rotates the ring
+  // eight times, and the insert step of the next pair rotates it once more with the new
+  // sample entering at position 0, which drops the oldest.
+  logic signed [EqWidth-1:0] history_q[NumBanks][HistDepth];
+  logic signed [EqWidth-1:0] phase0_q;
+  logic signed [EqWidth-1:0] history_in[NumBanks];
+  logic phase0_waiting_q;
+
+  assign history_in[0] = eq_i.value;
+  assign history_in[1] = phase0_q;
+
+  always_ff @(posedge clk_i) begin
+    if (eq_i.valid && !eq_i.phase) begin
+      phase0_q <= eq_i.value;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (insert || pass_q) begin
+        history_q[bank][0] <= insert ? history_in[bank] : history_q[bank][1];
+        for (int unsigned pos = 1; pos < HistDepth; pos++) begin
+          history_q[bank][pos] <= history_q[bank][(pos+1)%HistDepth];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase0_waiting_q <= 1'b0;
+    end else if (eq_i.valid) begin
+      phase0_waiting_q <= !eq_i.phase;
+    end
+  end
+
+  // symbols since the first CONVERGE slot
+  // Samples older than that read as zero, so the history needs no clear.
+  logic [GearAgeWidth-1:0] age_q;
+  logic [GearAgeWidth-1:0] lms_age;
+  logic multiply_live;
+  logic update_live;
+
+  assign lms_age = age_q - GearAgeWidth'(LmsLag);
+  assign multiply_live = age_q >= GearAgeWidth'(head_q);
+  assign update_live = age_q >= GearAgeWidth'(head_q) + GearAgeWidth'(LmsLag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else if (ctl_i.converge_start) begin
+      age_q <= '0;
+    end else if (pass_end && age_q != '1) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  // slicer error signs, err[m-2] drives the pass for z[m]
+  // each sign is {nonzero, negative}
+  logic [1:0] err_queue_q[ErrQueueDepth];
+  logic [ErrCountWidth-1:0] err_count_q;
+  logic [1:0] err_in;
+  logic [1:0] err_head;
+  logic [1:0] update_sign_q;
+  logic [3:0] update_shift_q;
+
+  assign err_in   = {slicer_i.err != '0, slicer_i.err[SlicerWidth-1]};
+  assign err_head = err_count_q == '0 ? err_in : err_queue_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_queue_q[0] <= '0;
+      err_queue_q[1] <= '0;
+      err_count_q <= '0;
+    end else if (ctl_i.converge_start) begin
+      // err[m_c-2] and err[m_c-1] do not exist, so the first two passes make no update
+      err_queue_q[0] <= '0;
+      err_queue_q[1] <= '0;
+      err_count_q <= ErrCountWidth'(ErrQueueDepth);
+    end else begin
+      case ({
+        slicer_i.valid, insert
+      })
+        2'b10: begin
+          err_queue_q[err_count_q[0]] <= err_in;
+          err_count_q <= err_count_q + 1'b1;
+        end
+        2'b01: begin
+          err_queue_q[0] <= err_queue_q[1];
+          if (err_count_q != '0) begin
+            err_count_q <= err_count_q - 1'b1;
+          end
+        end
+        2'b11: begin
+          if (err_count_q == ErrCountWidth'(ErrQueueDepth)) begin
+            err_queue_q[0] <= err_queue_q[1];
+            err_queue_q[1] <= err_in;
+          end else begin
+            err_queue_q[0] <= err_in;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_sign_q  <= '0;
+      update_shift_q <= '0;
+    end else if (insert) begin
+      update_sign_q  <= cfg_i.ffe_freeze ? '0 : err_head;
+      update_shift_q <= gear_shift(cfg_i.ffe_gears, lms_age);
+    end
+  end
+
+  // tap banks
+  // After the first CONVERGE slot the words read as the start values until the first
+  // pass has written every one of them back.
+  logic signed [FfeWordWidth-1:0] bank_q[NumBanks][BankWords];
+  logic signed [FfeWordWidth-1:0] head_word[NumBanks];
+  logic signed [FfeWordWidth-1:0] tail_word[NumBanks];
+  logic signed [EqWidth-1:0] multiply_sample[NumBanks];
+  logic signed [EqWidth-1:0] update_sample[NumBanks];
+  logic [EqWidth-1:0] update_step[NumBanks];
+  logic signed [UpdateWidth-1:0] update_delta[NumBanks];
+  logic update_raise[NumBanks];
+  logic signed [UpdateWidth-1:0] update_sum[NumBanks];
+  logic updating;
+  logic start_values_q;
+  logic [TapIndexWidth-1:0] main_tap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_values_q <= 1'b1;
+      main_tap_q <= CfgReset.ffe_main;
+    end else if (ctl_i.converge_start) begin
+      start_values_q <= 1'b1;
+      main_tap_q <= cfg_i.ffe_main;
+    end else if (pass_end) begin
+      start_values_q <= 1'b0;
+    end
+  end
+
+  assign updating = pass_q && update_sign_q[1];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      head_word[bank] = bank_q[bank][0];
+      if (start_values_q) begin
+        head_word[bank] = main_tap_q == {head_q, bank[0]} ? UnitTap : WordZero;
+      end
+      multiply_sample[bank] = history_q[bank][0] & $signed({EqWidth{multiply_live}});
+      update_sample[bank] = history_q[bank][LmsLag] & $signed({EqWidth{update_live}});
+      // the step is truncated towards zero, so it is taken from the magnitude
+      update_step[bank] = (update_sample[bank][EqWidth-1] ? $unsigned(-update_sample[bank]) :
+                           $unsigned(update_sample[bank])) >> update_shift_q;
+      update_delta[bank] = $signed(UpdateWidth'(update_step[bank]));
+      update_raise[bank] = update_sign_q[0] ^ update_sample[bank][EqWidth-1];
+      if (update_raise[bank]) begin
+        update_sum[bank] = UpdateWidth'(head_word[bank]) + update_delta[bank];
+      end else begin
+        update_sum[bank] = UpdateWidth'(head_word[bank]) - update_delta[bank];
+      end
+      tail_word[bank] = head_word[bank];
+      if (updating) begin
+        tail_word[bank] = sat_word(update_sum[bank]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (rotate) begin
+        for (int unsigned word = 0; word < BankWords - 1; word++) begin
+          bank_q[bank][word] <= bank_q[bank][word+1];
+        end
+        bank_q[bank][BankWords-1] <= tail_word[bank];
+      end
+    end
+  end
+
+  // multiply both banks and add, then accumulate
+  logic signed [FfeCoefWidth-1:0] coef[NumBanks];
+  logic signed [PairWidth-1:0] product_q;
+
+  assign coef[0] = $signed(head_word[0][FfeWordWidth-1-:FfeCoefWidth]);
+  assign coef[1] = $signed(head_word[1][FfeWordWidth-1-:FfeCoefWidth]);
+  logic product_valid_q;
+  logic product_first_q;
+  logic product_last_q;
+  logic signed [AccWidth-1:0] acc_q;
+  logic signed [AccWidth-1:0] acc_base;
+  logic signed [AccWidth-1:0] acc_d;
+  logic data_q;
+  logic out_valid_q;
+  logic out_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (pass_q) begin
+      product_q <= PairWidth'(coef[0]) * PairWidth'(multiply_sample[0])
+          + PairWidth'(coef[1]) * PairWidth'(multiply_sample[1]);
+    end
+  end
+
+
+  assign acc_base = product_first_q ? AccWidth'(0) : acc_q;
+  assign acc_d = acc_base + AccWidth'(product_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_valid_q <= 1'b0;
+      product_first_q <= 1'b0;
+      product_last_q <= 1'b0;
+      acc_q <= '0;
+      data_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      out_data_q <= 1'b0;
+    end else begin
+      product_valid_q <= pass_q;
+      product_first_q <= pass_q && head_q == '0;
+      product_last_q  <= pass_end;
+      if (product_valid_q) begin
+        acc_q <= acc_d;
+      end
+      if (insert) begin
+        data_q <= eq_i.data;
+      end
+      out_valid_q <= product_last_q;
+      if (product_last_q) begin
+        out_data_q <= data_q;
+      end
+    end
+  end
+
+  logic signed [OutFullWidth-1:0] out_full;
+
+  assign out_full = OutFullWidth'(acc_q >>> OutShift);
+
+  always_comb begin
+    ffe_o.valid = out_valid_q;
+    ffe_o.data  = out_data_q;
+    if (out_full > OutFullWidth'(OutMax)) begin
+      ffe_o.value = OutMax;
+    end else if (out_full < OutFullWidth'(OutMin)) begin
+      ffe_o.value = OutMin;
+    end else begin
+      ffe_o.value = $signed(out_full[FfeOutWidth-1:0]);
+    end
+  end
+
+  // coefficient readback
+  // With the equalizer stopped the banks turn once round on their own. We wait until
+  // the phase has been out of CONVERGE and DATA for seven cycles with no sample, so the
+  // last pair of DATA always finds the banks at word 0.
+  logic read_pending_q;
+  logic [TapIndexWidth-1:0] read_index_q;
+  logic [IdleWidth-1:0] idle_count_q;
+  logic running;
+  logic stopped;
+  logic read_start;
+  logic capture;
+
+  assign running = ctl_i.phase == PhConverge || ctl_i.phase == PhData;
+  assign stopped = idle_count_q == IdleWidth'(IdleWait);
+  assign read_start = coef_req_i.start && coef_req_i.bank == BankFfe
+      && coef_req_i.index < 8'(NumFfeTaps);
+  assign capture = read_pending_q && !coef_req_i.start && head_q == read_index_q[TapIndexWidth-1:1];
+  assign idle_turn = !pass_q && (head_q != '0 || (stopped && read_pending_q
+      && read_index_q[TapIndexWidth-1:1] != '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+      read_index_q   <= '0;
+      idle_count_q   <= '0;
+    end else begin
+      if (coef_req_i.start) begin
+        read_pending_q <= read_start;
+        read_index_q   <= coef_req_i.index[TapIndexWidth-1:0];
+      end else if (capture) begin
+        read_pending_q <= 1'b0;
+      end
+      if (running || eq_i.valid || pass_q) begin
+        idle_count_q <= '0;
+      end else if (idle_count_q != IdleWidth'(IdleWait)) begin
+        idle_count_q <= idle_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    coef_rsp_o.valid = capture;
+    coef_rsp_o.data  = read_index_q[0] ? head_word[1] : head_word[0];
+  end
+
+  // assertions
+  logic signed [AccWidth:0] acc_check;
+
+  assign acc_check = (AccWidth + 1)'(acc_base) + (AccWidth + 1)'(product_q);
+
+  `HEK_ASSERT_KNOWN(a_eq_known, eq_i.valid)
+  `HEK_ASSERT_KNOWN(a_slicer_known, slicer_i.valid)
+  `HEK_ASSERT_KNOWN(a_out_known, {ffe_o.valid, coef_rsp_o.valid})
+  `HEK_ASSERT(a_insert_at_word0, insert |-> !pass_q && head_q == '0)
+  `HEK_ASSERT(a_pair_order, insert |-> phase0_waiting_q)
+  `HEK_ASSERT(a_err_in_time,
+              insert && !ctl_i.converge_start |-> err_count_q != '0 || slicer_i.valid)
+  `HEK_ASSERT(a_err_queue_room,
+              slicer_i.valid && !insert |-> err_count_q < ErrCountWidth'(ErrQueueDepth))
+  `HEK_ASSERT(a_acc_no_wrap, product_valid_q |-> acc_check == (AccWidth + 1)'(acc_d))
+  `HEK_ASSERT(a_even_tap_sat_high,
+              updating && update_sum[0] > UpdateWidth'(WordMax) |-> tail_word[0] == WordMax)
+  `HEK_ASSERT(a_even_tap_sat_low,
+              updating && update_sum[0] < UpdateWidth'(WordMin) |-> tail_word[0] == WordMin)
+  `HEK_ASSERT(a_odd_tap_sat_high,
+              updating && update_sum[1] > UpdateWidth'(WordMax) |-> tail_word[1] == WordMax)
+  `HEK_ASSERT(a_odd_tap_sat_low,
+              updating && update_sum[1] < UpdateWidth'(WordMin) |-> tail_word[1] == WordMin)
+  `HEK_ASSERT(a_capture_one_cycle, capture |=> !capture)
+  `HEK_COVER(c_idle_turn, idle_turn && head_q == '0)
+  `HEK_COVER(c_capture_in_pass, capture && pass_q)
+  `HEK_COVER(c_tap_saturated, updating && tail_word[0] == WordMax)
+
+endmodule

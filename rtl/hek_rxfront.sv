@@ -1,0 +1,456 @@
+// Receive front end with ADC capture, echo subtraction, DC loop, AGC and energy blocks.
+// Each sample waits in a hold register of its phase until the lanes deliver its echo
+// estimate, and then its residual is formed against the DC register, in sample order.
+// In the next cycle the DC loop updates from that residual, the AGC scales it for the
+// equalizer and the energy block adds its square.
+module hek_rxfront
+  import hek_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            adc_strobe_i,
+    input  logic signed  [    AdcWidth-1:0] adc_data_i,
+    input  hek_slot_t                       slot_i,
+    input  hek_ctl_t                        ctl_i,
+    input  hek_cfg_t                        cfg_i,
+    input  hek_echo_t                       echo_i,
+    input  hek_dc_seed_t                    dc_seed_i,
+    output hek_sample_t                     sample_o,
+    output hek_resid_t                      resid_o,
+    output hek_rsample_t                    eq_o,
+    output hek_energy_t                     energy_o,
+    output logic         [AgcCodeWidth-1:0] agc_code_o,
+    output logic signed  [     DcWidth-1:0] dc_o
+);
+
+  `include "hek_assert.svh"
+
+  localparam int unsigned SumWidth = EstWidth + 1;
+  localparam int unsigned ResidShift = 8;
+  localparam int unsigned QuietDcShift = 6;
+  localparam int unsigned GainWidth = ResidWidth + 4;
+  localparam int unsigned GainFixedShift = 4;
+  localparam int unsigned ScaledWidth = GainWidth - GainFixedShift;
+  localparam int unsigned BlockSamples = 2 * EnergyBlockPairs;
+  localparam int unsigned BlockCountWidth = $clog2(BlockSamples);
+  localparam int unsigned MagWidth = EqWidth;
+  localparam int unsigned SquareWidth = 2 * MagWidth - 1;
+  localparam int unsigned EnergySumWidth = SquareWidth + BlockCountWidth;
+  localparam int unsigned AgcSumWidth = MagWidth + BlockCountWidth;
+  localparam int unsigned AgcMeanWidth = AgcSumWidth - BlockCountWidth;
+  localparam int unsigned AgcLimitWidth = AgcMeanWidth;
+  localparam int unsigned AgcBlockWidth = 8;
+  localparam int unsigned PendingWidth = 2;
+
+  localparam logic signed [ResidWidth-1:0] ResidMax = $signed({1'b0, {(ResidWidth - 1) {1'b1}}});
+  localparam logic signed [ResidWidth-1:0] ResidMin = $signed({1'b1, {(ResidWidth - 1) {1'b0}}});
+  localparam logic signed [DcWidth-1:0] DcMax = $signed({1'b0, {(DcWidth - 1) {1'b1}}});
+  localparam logic signed [DcWidth-1:0] DcMin = $signed({1'b1, {(DcWidth - 1) {1'b0}}});
+  localparam logic signed [EqWidth-1:0] EqMax = $signed({1'b0, {(EqWidth - 1) {1'b1}}});
+  localparam logic signed [EqWidth-1:0] EqMin = $signed({1'b1, {(EqWidth - 1) {1'b0}}});
+  localparam logic signed [AdcWidth-1:0] AdcMax = $signed({1'b0, {(AdcWidth - 1) {1'b1}}});
+  localparam logic signed [AdcWidth-1:0] AdcMin = $signed({1'b1, {(AdcWidth - 1) {1'b0}}});
+  localparam logic [AgcCodeWidth-1:0] AgcCodeMax = '1;
+
+  // saturate a wide signed value to a narrower width
+  function automatic logic signed [ResidWidth-1:0] sat_resid(logic signed [SumWidth-1:0] value);
+    if (value > SumWidth'(ResidMax)) begin
+      return ResidMax;
+    end
+    if (value < SumWidth'(ResidMin)) begin
+      return ResidMin;
+    end
+    return $signed(value[ResidWidth-1:0]);
+  endfunction
+
+  function automatic logic signed [DcWidth-1:0] sat_dc(logic signed [ResidWidth:0] value);
+    if (value > (ResidWidth + 1)'(DcMax)) begin
+      return DcMax;
+    end
+    if (value < (ResidWidth + 1)'(DcMin)) begin
+      return DcMin;
+    end
+    return $signed(value[DcWidth-1:0]);
+  endfunction
+
+  function automatic logic signed [EqWidth-1:0] sat_eq(logic signed [ScaledWidth-1:0] value);
+    if (value > ScaledWidth'(EqMax)) begin
+      return EqMax;
+    end
+    if (value < ScaledWidth'(EqMin)) begin
+      return EqMin;
+    end
+    return $signed(value[EqWidth-1:0]);
+  endfunction
+
+  function automatic logic [MagWidth-1:0] magnitude(logic signed [EqWidth-1:0] value);
+    return value[EqWidth-1] ? $unsigned(-value) : $unsigned(value);
+  endfunction
+
+  // capture
+  logic hold0_valid_q;
+  logic hold1_valid_q;
+  logic signed [AdcWidth-1:0] hold0_data_q;
+  logic signed [AdcWidth-1:0] hold1_data_q;
+  hek_phase_e hold0_pair_q;
+  hek_phase_e hold1_pair_q;
+  logic hold0_restart_q;
+  logic restart_pending_q;
+  logic strobe_q;
+  logic strobe_phase_q;
+  logic capture0;
+  logic capture1;
+
+  assign capture0 = adc_strobe_i && !slot_i.phase;
+  assign capture1 = adc_strobe_i && slot_i.phase;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_q <= 1'b0;
+      strobe_phase_q <= 1'b0;
+      restart_pending_q <= 1'b0;
+    end else begin
+      strobe_q <= adc_strobe_i;
+      strobe_phase_q <= slot_i.phase;
+      restart_pending_q <= (restart_pending_q || ctl_i.energy_restart) && !capture0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold0_data_q <= '0;
+      hold0_pair_q <= PhIdle;
+      hold0_restart_q <= 1'b0;
+    end else if (capture0) begin
+      hold0_data_q <= adc_data_i;
+      hold0_pair_q <= ctl_i.phase;
+      hold0_restart_q <= restart_pending_q || ctl_i.energy_restart;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold1_data_q <= '0;
+      hold1_pair_q <= PhIdle;
+    end else if (capture1) begin
+      hold1_data_q <= adc_data_i;
+      hold1_pair_q <= ctl_i.phase;
+    end
+  end
+
+  // raw sample to the EC control
+  logic signed [AdcWidth-1:0] raw_data;
+
+  assign raw_data = strobe_phase_q ? hold1_data_q : hold0_data_q;
+
+  always_comb begin
+    sample_o.valid = strobe_q;
+    sample_o.phase = strobe_phase_q;
+    sample_o.clip = raw_data == AdcMin || raw_data == AdcMax;
+    sample_o.pair_phase = strobe_phase_q ? hold1_pair_q : hold0_pair_q;
+    sample_o.data = raw_data;
+  end
+
+  // estimate matching
+  // An estimate is outstanding from the slot start that launches its pass until it
+  // arrives. A sample with no outstanding or buffered estimate of its phase had no pass
+  // (the first pair after the strobes start), so it takes zero, as in every slot that
+  // is not a filter slot.
+  logic [PendingWidth-1:0] pending0_q;
+  logic [PendingWidth-1:0] pending1_q;
+  logic [PendingWidth-1:0] pending0_d;
+  logic [PendingWidth-1:0] pending1_d;
+  logic buffer_valid_q;
+  logic buffer_phase_q;
+  logic signed [EstWidth-1:0] buffer_value_q;
+  logic next_phase;
+  hek_phase_e phase_q;
+  logic echo0;
+  logic echo1;
+  logic held;
+  logic echo_now;
+  logic echo_buffered;
+  logic no_pass;
+  logic form;
+  logic buffer_stale;
+  logic signed [EstWidth-1:0] estimate;
+
+  assign echo0 = echo_i.valid && !echo_i.phase;
+  assign echo1 = echo_i.valid && echo_i.phase;
+  // both halves of a pair can wait together, and phase 0 is then the older
+  assign next_phase = !hold0_valid_q;
+  assign held = hold0_valid_q || hold1_valid_q;
+  assign echo_now = echo_i.valid && echo_i.phase == next_phase;
+  assign echo_buffered = buffer_valid_q && buffer_phase_q == next_phase;
+  assign no_pass = (next_phase ? pending1_q : pending0_q) == '0;
+
+  // one residual every other cycle, so the DC loop is updated before the next one
+  assign form = held && !resid_o.valid && (echo_now || echo_buffered || no_pass);
+
+  always_comb begin
+    estimate = '0;
+    if (echo_now) begin
+      estimate = echo_i.value;
+    end else if (echo_buffered) begin
+      estimate = buffer_value_q;
+    end
+  end
+
+  always_comb begin
+    pending0_d = pending0_q;
+    if (slot_i.slot_start && !echo0 && pending0_q != '1) begin
+      pending0_d = pending0_q + 1'b1;
+    end else if (!slot_i.slot_start && echo0 && pending0_q != '0) begin
+      pending0_d = pending0_q - 1'b1;
+    end
+    pending1_d = pending1_q;
+    if (slot_i.slot_start && !echo1 && pending1_q != '1) begin
+      pending1_d = pending1_q + 1'b1;
+    end else if (!slot_i.slot_start && echo1 && pending1_q != '0) begin
+      pending1_d = pending1_q - 1'b1;
+    end
+  end
+
+  // A buffered estimate whose sample is not held at a slot start or a phase change
+  // belongs to a pass whose samples never came (strobes stopped), so it is dropped.
+  assign buffer_stale = (slot_i.slot_start || ctl_i.phase != phase_q)
+      && !(buffer_phase_q ? hold1_valid_q : hold0_valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending0_q <= '0;
+      pending1_q <= '0;
+      buffer_valid_q <= 1'b0;
+      buffer_phase_q <= 1'b0;
+      phase_q <= PhIdle;
+      hold0_valid_q <= 1'b0;
+      hold1_valid_q <= 1'b0;
+    end else begin
+      pending0_q <= pending0_d;
+      pending1_q <= pending1_d;
+      phase_q <= ctl_i.phase;
+      if (echo_i.valid && !(form && echo_now)) begin
+        buffer_valid_q <= 1'b1;
+        buffer_phase_q <= echo_i.phase;
+      end else if ((form && echo_buffered) || buffer_stale) begin
+        buffer_valid_q <= 1'b0;
+      end
+      hold0_valid_q <= capture0 || (hold0_valid_q && !(form && !next_phase));
+      hold1_valid_q <= capture1 || (hold1_valid_q && !(form && next_phase));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (echo_i.valid && !(form && echo_now)) begin
+      buffer_value_q <= echo_i.value;
+    end
+  end
+
+  // residual
+  logic signed [DcWidth-1:0] dc_q;
+  logic signed [DcWidth-1:0] dc_d;
+  logic signed [AdcWidth-1:0] form_data;
+  logic signed [SumWidth-1:0] form_sum;
+  logic resid_restart_q;
+
+  assign form_data = next_phase ? hold1_data_q : hold0_data_q;
+  assign form_sum  = (SumWidth'(form_data) <<< ResidShift) - SumWidth'(dc_q) - SumWidth'(estimate);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resid_o <= '0;
+      resid_restart_q <= 1'b0;
+    end else begin
+      resid_o.valid <= form;
+      if (form) begin
+        resid_o.phase <= next_phase;
+        resid_o.pair_phase <= next_phase ? hold1_pair_q : hold0_pair_q;
+        resid_o.value <= sat_resid(form_sum);
+        resid_restart_q <= !next_phase && hold0_restart_q;
+      end
+    end
+  end
+
+  // DC loop
+  // The seed comes at the end of the load pass, before any residual of that slot's pair,
+  // and no update from a LOAD pair can meet it.
+  logic signed [ResidWidth-1:0] dc_step;
+  logic signed [  ResidWidth:0] dc_sum;
+
+  always_comb begin
+    dc_step = '0;
+    if (resid_o.pair_phase == PhQuiet) begin
+      dc_step = resid_o.value >>> QuietDcShift;
+    end else if (resid_o.pair_phase == PhConverge || resid_o.pair_phase == PhData) begin
+      dc_step = resid_o.value >>> cfg_i.dc_shift;
+    end
+  end
+
+  assign dc_sum = (ResidWidth + 1)'(dc_q) + (ResidWidth + 1)'(dc_step);
+
+  always_comb begin
+    dc_d = dc_q;
+    if (dc_seed_i.valid) begin
+      dc_d = dc_seed_i.value;
+    end else if (resid_o.valid) begin
+      dc_d = sat_dc(dc_sum);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_q <= '0;
+    end else begin
+      dc_q <= dc_d;
+    end
+  end
+
+  assign dc_o = dc_q;
+
+  // AGC gain, (8 + m) by shift and add, then 2^s / 2^11 as one right shift
+  logic [AgcCodeWidth-1:0] agc_code_q;
+  logic [2:0] gain_mantissa;
+  logic [2:0] gain_shift;
+  logic signed [GainWidth-1:0] gain_product;
+  logic signed [ScaledWidth-1:0] gain_scaled;
+  logic signed [EqWidth-1:0] gain_out;
+  logic resid_equalized;
+
+  assign gain_mantissa = agc_code_q[2:0];
+  assign gain_shift = agc_code_q[5:3];
+
+  always_comb begin
+    gain_product = GainWidth'(resid_o.value) <<< 3;
+    if (gain_mantissa[2]) begin
+      gain_product = gain_product + (GainWidth'(resid_o.value) <<< 2);
+    end
+    if (gain_mantissa[1]) begin
+      gain_product = gain_product + (GainWidth'(resid_o.value) <<< 1);
+    end
+    if (gain_mantissa[0]) begin
+      gain_product = gain_product + GainWidth'(resid_o.value);
+    end
+    gain_scaled = ScaledWidth'(gain_product >>> GainFixedShift) >>> (~gain_shift);
+    gain_out = sat_eq(gain_scaled);
+  end
+
+  assign resid_equalized = resid_o.pair_phase == PhConverge || resid_o.pair_phase == PhData;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eq_o <= '0;
+    end else begin
+      eq_o.valid <= resid_o.valid && resid_equalized;
+      if (resid_o.valid && resid_equalized) begin
+        eq_o.phase <= resid_o.phase;
+        eq_o.data  <= resid_o.pair_phase == PhData;
+        eq_o.value <= gain_out;
+      end
+    end
+  end
+
+  // AGC blocks
+  logic [BlockCountWidth-1:0] agc_count_q;
+  logic [AgcBlockWidth-1:0] agc_blocks_q;
+  logic [AgcSumWidth-1:0] agc_sum_q;
+  logic [AgcSumWidth-1:0] agc_sum;
+  logic [AgcMeanWidth-1:0] agc_mean;
+  logic [AgcLimitWidth-1:0] agc_high;
+  logic [AgcLimitWidth-1:0] agc_low;
+  logic agc_block_end;
+  logic agc_adapt;
+
+  assign agc_sum = agc_sum_q + AgcSumWidth'(magnitude(eq_o.value));
+  assign agc_mean = agc_sum[AgcSumWidth-1:BlockCountWidth];
+  assign agc_high = AgcLimitWidth'(cfg_i.agc_target) + AgcLimitWidth'(cfg_i.agc_target >> 3);
+  assign agc_low = AgcLimitWidth'(cfg_i.agc_target) - AgcLimitWidth'(cfg_i.agc_target >> 3);
+  assign agc_block_end = eq_o.valid && agc_count_q == '1;
+  assign agc_adapt = agc_block_end && agc_blocks_q < cfg_i.agc_blocks;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agc_code_q <= '0;
+      agc_count_q <= '0;
+      agc_blocks_q <= '0;
+      agc_sum_q <= '0;
+    end else if (ctl_i.converge_start) begin
+      agc_code_q <= cfg_i.agc_init;
+      agc_count_q <= '0;
+      agc_blocks_q <= '0;
+      agc_sum_q <= '0;
+    end else if (eq_o.valid) begin
+      agc_count_q <= agc_count_q + 1'b1;
+      agc_sum_q   <= agc_block_end ? '0 : agc_sum;
+      if (agc_block_end && agc_blocks_q != '1) begin
+        agc_blocks_q <= agc_blocks_q + 1'b1;
+      end
+      if (agc_adapt && agc_mean > agc_high && agc_code_q != '0) begin
+        agc_code_q <= agc_code_q - 1'b1;
+      end else if (agc_adapt && agc_mean < agc_low && agc_code_q != AgcCodeMax) begin
+        agc_code_q <= agc_code_q + 1'b1;
+      end
+    end
+  end
+
+  assign agc_code_o = agc_code_q;
+
+  // energy blocks
+  logic signed [ResidWidth-ResidShift-1:0] energy_shifted;
+  logic signed [EqWidth-1:0] energy_sample;
+  logic [MagWidth-1:0] energy_magnitude;
+  logic [SquareWidth-1:0] energy_square;
+  logic [BlockCountWidth-1:0] energy_count_q;
+  logic [BlockCountWidth-1:0] energy_index;
+  logic [EnergySumWidth-1:0] energy_sum_q;
+  logic [EnergySumWidth-1:0] energy_base;
+  logic energy_done_q;
+
+  assign energy_shifted = $signed(resid_o.value[ResidWidth-1:ResidShift]);
+  assign energy_sample = sat_eq(ScaledWidth'(energy_shifted));
+  assign energy_magnitude = magnitude(energy_sample);
+  assign energy_square = SquareWidth'(energy_magnitude) * SquareWidth'(energy_magnitude);
+  assign energy_index = resid_restart_q ? '0 : energy_count_q;
+  assign energy_base = energy_index == '0 ? '0 : energy_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      energy_count_q <= '0;
+      energy_sum_q   <= '0;
+      energy_done_q  <= 1'b0;
+    end else begin
+      energy_done_q <= resid_o.valid && energy_index == '1;
+      if (resid_o.valid) begin
+        energy_count_q <= energy_index + 1'b1;
+        energy_sum_q   <= energy_base + EnergySumWidth'(energy_square);
+      end
+    end
+  end
+
+  always_comb begin
+    energy_o.valid = energy_done_q;
+    energy_o.value = energy_sum_q[EnergySumWidth-1:BlockCountWidth];
+  end
+
+  // assertions
+  `HEK_ASSERT_KNOWN(a_strobe_known, adc_strobe_i)
+  `HEK_ASSERT_KNOWN(a_echo_known, echo_i.valid)
+  `HEK_ASSERT_KNOWN(a_outputs_known, {sample_o.valid, resid_o.valid, eq_o.valid, energy_o.valid})
+  `HEK_ASSERT(a_hold0_free, capture0 |-> !hold0_valid_q || (form && !next_phase))
+  `HEK_ASSERT(a_pair_before_next, capture0 |-> !hold1_valid_q || (form && next_phase))
+  `HEK_ASSERT(a_hold1_free, capture1 |-> !hold1_valid_q || (form && next_phase))
+  `HEK_ASSERT(a_pending_bounded, pending0_q != '1 && pending1_q != '1)
+  `HEK_ASSERT(a_resid_sat_high,
+              form && form_sum > SumWidth'(ResidMax) |=> resid_o.value == ResidMax)
+  `HEK_ASSERT(a_resid_sat_low, form && form_sum < SumWidth'(ResidMin) |=> resid_o.value == ResidMin)
+  `HEK_ASSERT(a_dc_sat_high, resid_o.valid && dc_sum > (ResidWidth + 1)'(DcMax) |=> dc_q == DcMax)
+  `HEK_ASSERT(a_dc_sat_low, resid_o.valid && dc_sum < (ResidWidth + 1)'(DcMin) |=> dc_q == DcMin)
+  `HEK_ASSERT(a_seed_alone, dc_seed_i.valid |-> !form && !(resid_o.valid && dc_step != '0))
+  `HEK_ASSERT(a_agc_sum_no_wrap, eq_o.valid |-> agc_sum >= agc_sum_q)
+  `HEK_ASSERT(a_energy_no_wrap,
+              resid_o.valid |-> energy_base + EnergySumWidth'(energy_square) >= energy_base)
+  `HEK_ASSERT(a_energy_one_cycle, energy_o.valid |=> !energy_o.valid)
+  `HEK_COVER(c_estimate_before_sample, echo_i.valid && !(form && echo_now))
+  `HEK_COVER(c_no_pass, form && no_pass)
+  `HEK_COVER(c_agc_step, agc_adapt)
+
+endmodule
