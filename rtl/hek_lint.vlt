@@ -25,3 +25,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hek_top.sv" -match "Signal is not used: 
 
 // The FFE uses only the sign of the slicer error.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hek_ffe.sv" -match "Bits of signal are not used: 'slicer_i'*"
+
+// hek_ecctl takes the raw sample whole; the pair's phase comes to it from the slot.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hek_ecctl.sv" -match "Bits of signal are not used: 'sample_i'*"

@@ -34,9 +34,6 @@ package hek_pkg;
   localparam int unsigned LoadPassSlot = 32866;
   localparam int unsigned TdrFirstSlot = 32867;
   localparam int unsigned FilterFirstSlot = 32891;
-  localparam int unsigned DcNumerator = 32672;
-  localparam int unsigned DcReciprocal = 32865;
-  localparam int unsigned DcRecipShift = 30;
 
   // slicer and slot timing
   localparam int signed SlicerLevel = 8192;
