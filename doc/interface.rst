@@ -218,7 +218,9 @@ arithmetic, so they round towards minus infinity.
 DC loop
 ~~~~~~~
 
-After the residual of a sample is formed, dc is updated from that same residual:
+dc is the upper 20 bits of a 32-bit accumulator dc_acc (Q11.20), because the
+tracking steps are far below one Q.8 unit. After the residual of a sample is
+formed, dc_acc is updated from that same residual:
 
 .. list-table:: DC loop by phase of the pair
    :header-rows: 1
@@ -226,14 +228,18 @@ After the residual of a sample is formed, dc is updated from that same residual:
    * - phase
      - update
    * - QUIET
-     - dc = sat20(dc + (res >>> 6))
+     - dc_acc = sat32(dc_acc + ((res * 4096) >>> 6))
    * - CONVERGE, DATA
-     - dc = sat20(dc + (res >>> DC_SHIFT))
+     - dc_acc = sat32(dc_acc + ((res * 4096) >>> (DC_SHIFT + 8)))
    * - all others
      - hold
 
-At the load pass (below) dc is set to the period estimate ``dc_seed``, which the
-residuals of the load-pass slot's own pair already use. dc resets to 0.
+The far end's whole signal is in the residual in CONVERGE and DATA, so the
+tracking step there must be near 2^-22 to keep the DC error some 55 dB below the
+echo.
+
+At the load pass (below) dc_acc is set to ``dc_seed`` * 4096, which the residuals
+of the load-pass slot's own pair already use. dc_acc resets to 0.
 
 AGC
 ~~~
@@ -725,7 +731,7 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x64
      - ``HEK_DC_CFG``
      - RW
-     - [3:0] DC_SHIFT (12)
+     - [3:0] DC_SHIFT (14)
 
 Every configuration field is live: it applies from the cycle after the write, with
 three exceptions. ``CONV_LATENCY``, ``PN_SEED`` and ``ROLE`` are sampled when QUIET is

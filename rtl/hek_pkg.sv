@@ -343,7 +343,7 @@ package hek_pkg;
     agc_blocks: 8'd64,
     agc_target: 10'd500,
     pn_seed: 15'h7FFF,
-    dc_shift: 4'd12
+    dc_shift: 4'd14
   };
 
   // gear of a pair counted from the first CONVERGE slot

@@ -63,16 +63,6 @@ module hek_rxfront
     return $signed(value[ResidWidth-1:0]);
   endfunction
 
-  function automatic logic signed [DcWidth-1:0] sat_dc(logic signed [ResidWidth:0] value);
-    if (value > (ResidWidth + 1)'(DcMax)) begin
-      return DcMax;
-    end
-    if (value < (ResidWidth + 1)'(DcMin)) begin
-      return DcMin;
-    end
-    return $signed(value[DcWidth-1:0]);
-  endfunction
-
   function automatic logic signed [EqWidth-1:0] sat_eq(logic signed [ScaledWidth-1:0] value);
     if (value > ScaledWidth'(EqMax)) begin
       return EqMax;
@@ -273,35 +263,55 @@ module hek_rxfront
 
   // DC loop
   // The seed comes at the end of the load pass, before any residual of that slot's pair,
-  // and no update from a LOAD pair can meet it.
-  logic signed [ResidWidth-1:0] dc_step;
-  logic signed [  ResidWidth:0] dc_sum;
+  // and no update from a LOAD pair can meet it. dc carries 12 more fraction bits below its
+  // Q11.8 value, because the tracking steps are far below one Q.8 unit.
+  localparam int unsigned DcFracWidth = 12;
+  localparam int unsigned DcAccWidth = DcWidth + DcFracWidth;
+  localparam int unsigned DcStepWidth = ResidWidth + DcFracWidth;
+  localparam logic [4:0] TrackShiftOffset = 5'd8;
+
+  logic [DcFracWidth-1:0] dc_frac_q;
+  logic [DcFracWidth-1:0] dc_frac_d;
+  logic [4:0] dc_shift_now;
+  logic signed [DcStepWidth-1:0] dc_step;
+  logic signed [DcAccWidth:0] dc_sum;
+  logic dc_track;
 
   always_comb begin
-    dc_step = '0;
-    if (resid_o.pair_phase == PhQuiet) begin
-      dc_step = resid_o.value >>> QuietDcShift;
-    end else if (resid_o.pair_phase == PhConverge || resid_o.pair_phase == PhData) begin
-      dc_step = resid_o.value >>> cfg_i.dc_shift;
+    dc_shift_now = 5'(QuietDcShift);
+    if (resid_o.pair_phase == PhConverge || resid_o.pair_phase == PhData) begin
+      dc_shift_now = {1'b0, cfg_i.dc_shift} + TrackShiftOffset;
     end
+    dc_step = (DcStepWidth'(resid_o.value) <<< DcFracWidth) >>> dc_shift_now;
   end
 
-  assign dc_sum = (ResidWidth + 1)'(dc_q) + (ResidWidth + 1)'(dc_step);
+  assign dc_sum = (DcAccWidth + 1)'($signed({dc_q, dc_frac_q})) + (DcAccWidth + 1)'(dc_step);
+  assign dc_track = resid_o.valid && !dc_seed_i.valid && (resid_o.pair_phase == PhQuiet
+      || resid_o.pair_phase == PhConverge || resid_o.pair_phase == PhData);
 
   always_comb begin
     dc_d = dc_q;
+    dc_frac_d = dc_frac_q;
     if (dc_seed_i.valid) begin
       dc_d = dc_seed_i.value;
-    end else if (resid_o.valid) begin
-      dc_d = sat_dc(dc_sum);
+      dc_frac_d = '0;
+    end else if (dc_track) begin
+      if (dc_sum[DcAccWidth] != dc_sum[DcAccWidth-1]) begin
+        dc_d = dc_sum[DcAccWidth] ? DcMin : DcMax;
+        dc_frac_d = dc_sum[DcAccWidth] ? '0 : '1;
+      end else begin
+        {dc_d, dc_frac_d} = dc_sum[DcAccWidth-1:0];
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dc_q <= '0;
+      dc_frac_q <= '0;
     end else begin
       dc_q <= dc_d;
+      dc_frac_q <= dc_frac_d;
     end
   end
 
@@ -442,8 +452,12 @@ module hek_rxfront
   `HEK_ASSERT(a_resid_sat_high,
               form && form_sum > SumWidth'(ResidMax) |=> resid_o.value == ResidMax)
   `HEK_ASSERT(a_resid_sat_low, form && form_sum < SumWidth'(ResidMin) |=> resid_o.value == ResidMin)
-  `HEK_ASSERT(a_dc_sat_high, resid_o.valid && dc_sum > (ResidWidth + 1)'(DcMax) |=> dc_q == DcMax)
-  `HEK_ASSERT(a_dc_sat_low, resid_o.valid && dc_sum < (ResidWidth + 1)'(DcMin) |=> dc_q == DcMin)
+  `HEK_ASSERT(
+      a_dc_sat_high,
+      dc_track && dc_sum[DcAccWidth] != dc_sum[DcAccWidth-1] && dc_step > 0 |=> dc_q == DcMax)
+  `HEK_ASSERT(
+      a_dc_sat_low,
+      dc_track && dc_sum[DcAccWidth] != dc_sum[DcAccWidth-1] && dc_step < 0 |=> dc_q == DcMin)
   `HEK_ASSERT(a_seed_alone, dc_seed_i.valid |-> !form && !(resid_o.valid && dc_step != '0))
   `HEK_ASSERT(a_agc_sum_no_wrap, eq_o.valid |-> agc_sum >= agc_sum_q)
   `HEK_ASSERT(a_energy_no_wrap,

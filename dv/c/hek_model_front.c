@@ -75,10 +75,12 @@ void hek_m_sample(struct hek_model *m, int p, int y) {
 
   /* DC loop */
   if (tag == PH_QUIET) {
-    m->dc = (int32_t)hek_sat((int64_t)m->dc + hek_asr(res, 6), 20);
+    m->dc_acc = hek_sat(m->dc_acc + hek_asr((int64_t)res * 4096, 6), 32);
+    m->dc = (int32_t)hek_asr(m->dc_acc, 12);
   } else if (hek_m_eq_phase(tag)) {
     int shift = (int)hek_field(m->dc_cfg, HEK_DC_CFG_DC_SHIFT_MASK, HEK_DC_CFG_DC_SHIFT_SHIFT);
-    m->dc = (int32_t)hek_sat((int64_t)m->dc + hek_asr(res, shift), 20);
+    m->dc_acc = hek_sat(m->dc_acc + hek_asr((int64_t)res * 4096, shift + 8), 32);
+    m->dc = (int32_t)hek_asr(m->dc_acc, 12);
   }
 
   /* energy */
@@ -193,7 +195,10 @@ void hek_m_slot_dsp(struct hek_model *m) {
   if (m->phase != PH_LOAD || !m->attempt_active) return;
   if (a == latency + HEK_SUM_PASS) sum_pass(m);
   /* dc_seed applies from the residuals of the load-pass slot's own pair */
-  if (a == latency + HEK_LOAD_PASS && m->sums_ready) m->dc = m->dc_seed;
+  if (a == latency + HEK_LOAD_PASS && m->sums_ready) {
+    m->dc = m->dc_seed;
+    m->dc_acc = (int64_t)m->dc_seed * 4096;
+  }
   if (a >= latency + HEK_TDR_FIRST && a < latency + HEK_FILTER_FIRST) {
     tdr_lane(m, (int)(a - latency - HEK_TDR_FIRST));
   }

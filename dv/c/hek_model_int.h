@@ -210,6 +210,7 @@ struct hek_model {
 
   /* front end */
   int32_t dc;
+  int64_t dc_acc; /* Q11.20, dc is its upper 20 bits */
   int agc_code;
   int agc_known;
   long long agc_sum;

@@ -127,7 +127,7 @@ static void on_sample(struct hek_model *m, void *user, int p, int y, int tag) {
   if (tag == PH_QUIET) {
     t->dc += res / 64.0;
   } else if (hek_m_eq_phase(tag)) {
-    t->dc += ldexp(res, -(int)hek_field(m->dc_cfg, HEK_DC_CFG_DC_SHIFT_MASK, HEK_DC_CFG_DC_SHIFT_SHIFT));
+    t->dc += ldexp(res, -8 - (int)hek_field(m->dc_cfg, HEK_DC_CFG_DC_SHIFT_MASK, HEK_DC_CFG_DC_SHIFT_SHIFT));
   }
 
   /* correlation */
@@ -326,7 +326,16 @@ double hek_twin_dfe_tap(int i) {
    for the plain hooks while the loop or an FFE rule is on, so the twin
    without them is unchanged. The loop itself runs on integers, as the
    hardware would. */
-enum { DETECTOR_Q, DETECTOR_Q_BEFORE_B1, DETECTOR_Z, DETECTOR_PRECURSOR, DETECTOR_COUNT };
+enum {
+  DETECTOR_Q,
+  DETECTOR_Q_BEFORE_B1,
+  DETECTOR_Z,
+  DETECTOR_PRECURSOR,
+  DETECTOR_POST_PRECURSOR,
+  DETECTOR_POST_MM,
+  DETECTOR_GARDNER,
+  DETECTOR_COUNT
+};
 
 static struct {
   int loop_on;
@@ -338,7 +347,22 @@ static struct {
   int step_bits;
   unsigned pinned;
   int ffe_extra_shift;
+  int target_shift;
+  double close_mse;
+  long long close_count;
+  int open_prop;
+  int kp_open;
+  unsigned pinned_closed;
+  int closed;
+  long long good_run;
+  double mse;
+  long long closed_at;
   int integ_raw;
+  int exact;
+  int gardner_variant;
+  int gardner_sign;
+  int gardner_in_shift;
+  long long offset;
   long long integ_hold;
   long long integ;
   long long pacc;
@@ -351,7 +375,7 @@ static struct {
   int d_before;
   double stat_sum[DETECTOR_COUNT];
   long long stat_count;
-} timing = {.integ_bits = 0, .pacc_bits = 26, .step_bits = 22};
+} timing = {.integ_bits = 0, .pacc_bits = 26, .step_bits = 22, .open_prop = 1, .kp_open = -1, .closed_at = -1};
 
 static int timing_active(const struct hek_model *m) {
   return timing.loop_on && m->role == 1 && !(m->ctrl & HEK_CTRL_TIMING_FREEZE_MASK) &&
@@ -383,7 +407,7 @@ static void timing_slot_start(struct hek_model *m, void *user) {
   on_slot_start(m, user);
   if (!t->eq_active) return;
   for (k = 0; k < HEK_FFE_TAPS; k++) {
-    if (timing.pinned & (1u << k)) {
+    if ((timing.pinned | (timing.closed ? timing.pinned_closed : 0u)) & (1u << k)) {
       t->ffe[k] = timing.ffe_before[k];
     } else if (timing.ffe_extra_shift > 0) {
       t->ffe[k] = timing.ffe_before[k] + ldexp(t->ffe[k] - timing.ffe_before[k], -timing.ffe_extra_shift);
@@ -401,15 +425,25 @@ static void timing_slot_start(struct hek_model *m, void *user) {
 }
 
 /* detector inputs of symbol n in q units: q, q before the b[1] feedback, 16 z */
-static void detector_inputs(const struct hek_twin *t, long long n, double value[DETECTOR_COUNT]) {
+static void detector_inputs(const struct hek_twin *t, const struct hek_model *m, long long n,
+                            double value[DETECTOR_COUNT]) {
+  int main_tap = (int)hek_field(m->ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
   int d = t->d_ring[ring(n)];
   double z = 0.0;
+  double precursor = 0.0;
   int i;
-  for (i = 0; i < HEK_FFE_TAPS; i++) z += t->ffe[i] * twin_r(t, n - i / 2, 1 - (i & 1));
+  for (i = 0; i < HEK_FFE_TAPS; i++) {
+    double product = t->ffe[i] * twin_r(t, n - i / 2, 1 - (i & 1));
+    z += product;
+    if (i < main_tap) precursor += product;
+  }
   value[DETECTOR_Q] = 16.0 * (t->err_ring[ring(n)] + 512.0 * d);
   value[DETECTOR_Q_BEFORE_B1] = value[DETECTOR_Q] + 16.0 * t->dfe[1] * twin_d(t, n - 1);
   value[DETECTOR_Z] = 16.0 * z;
   value[DETECTOR_PRECURSOR] = 16.0 * t->err_ring[ring(n)];
+  value[DETECTOR_POST_MM] = value[DETECTOR_Q] - 16.0 * precursor;
+  value[DETECTOR_POST_PRECURSOR] = value[DETECTOR_POST_MM] - 8192.0 * d;
+  value[DETECTOR_GARDNER] = 0.0;
 }
 
 /* Mueller-Muller detector and second-order loop, one symbol */
@@ -419,19 +453,40 @@ static void timing_pair_done(struct hek_model *m, void *user, long long n, int t
   int ki = (int)hek_field(m->timing, HEK_TIMING_KI_SHIFT_MASK, HEK_TIMING_KI_SHIFT_SHIFT);
   double now[DETECTOR_COUNT];
   long long threshold = 1LL << timing.step_bits;
+  if (timing.exact) threshold = 1LL << (timing.step_bits + (int)hek_field(m->timing, HEK_TIMING_KI_SHIFT_MASK, HEK_TIMING_KI_SHIFT_SHIFT));
   long long u;
   int d_now;
   int k;
   on_pair_done(m, user, n, tag);
   if (!hek_m_eq_phase(tag) || !t->eq_active || t->eq_last != n || n < t->eq_first) return;
-  detector_inputs(t, n, now);
+  detector_inputs(t, m, n, now);
   d_now = t->d_ring[ring(n)];
   if (n == t->eq_first) {
     timing.d_before = 0;
     for (k = 0; k < DETECTOR_COUNT; k++) timing.before[k] = 0.0;
   }
   for (k = 0; k < DETECTOR_COUNT; k++) {
-    if (k == DETECTOR_PRECURSOR) {
+    if (k == DETECTOR_GARDNER) {
+      /* Gardner on the equalizer input: the phase-1 sample against the
+         phase-0 samples either side, in r units * 2^-4 */
+      double previous = twin_r(t, n - 1, 0);
+      double middle = twin_r(t, n - 1, 1);
+      double next = twin_r(t, n, 0);
+      if (timing.gardner_variant == 1) {
+        previous = twin_r(t, n - 1, 1);
+        middle = twin_r(t, n, 0);
+        next = twin_r(t, n, 1);
+      }
+      if (timing.gardner_sign) {
+        double difference = previous - next;
+        timing.last_u[k] = 16.0 * (difference > 0.0 ? middle : (difference < 0.0 ? -middle : 0.0));
+      } else if (timing.gardner_in_shift > 0) {
+        double scale = ldexp(1.0, -timing.gardner_in_shift);
+        timing.last_u[k] = floor(floor(middle) * scale) * floor((floor(previous) - floor(next)) * scale);
+      } else {
+        timing.last_u[k] = floor(middle * (previous - next) / 16.0);
+      }
+    } else if (k == DETECTOR_PRECURSOR || k == DETECTOR_POST_PRECURSOR) {
       timing.last_u[k] = -d_now * timing.before[k];
     } else {
       timing.last_u[k] = timing.d_before * now[k] - d_now * timing.before[k];
@@ -439,13 +494,51 @@ static void timing_pair_done(struct hek_model *m, void *user, long long n, int t
     timing.stat_sum[k] += timing.last_u[k];
     timing.before[k] = now[k];
   }
+  if (timing.target_shift > 0) {
+    double target = ldexp(8192.0, -timing.target_shift);
+    timing.last_u[DETECTOR_POST_PRECURSOR] += target * abs(d_now);
+    timing.last_u[DETECTOR_POST_MM] += target * abs(timing.d_before);
+  }
   timing.stat_count++;
   timing.d_before = d_now;
 
+  /* spec MSE of the twin's slicer error, and the close condition */
+  {
+    double e = t->err_ring[ring(n)];
+    if (e > 1023.0) e = 1023.0;
+    if (e < -1024.0) e = -1024.0;
+    if (n == t->eq_first) timing.mse = 1048575.0;
+    timing.mse += (e * e - timing.mse) / 64.0;
+    if (timing.close_mse <= 0.0) {
+      timing.closed = 1;
+    } else if (!timing.closed) {
+      timing.good_run = timing.mse < timing.close_mse ? timing.good_run + 1 : 0;
+      if (timing.good_run >= timing.close_count) {
+        timing.closed = 1;
+        timing.closed_at = n;
+      }
+    }
+  }
+
   if (!timing_active(m) || n - t->eq_first < timing.hold_symbols) return;
-  u = llround(timing.last_u[timing.detector]);
+  u = llround(timing.last_u[timing.detector]) + timing.offset;
   if (timing.loop_on < 0) u = -u;
-  if (n - t->eq_first < timing.integ_hold) {
+  if (timing.exact) {
+    /* no truncation anywhere: pacc is in units of u * 2^-ki */
+    int kp_now = !timing.closed && timing.kp_open >= 0 ? timing.kp_open : kp;
+    long long proportional = kp_now <= ki ? u * (1LL << (ki - kp_now)) : shift_down(u, kp_now - ki);
+    if (timing.closed && n - t->eq_first >= timing.integ_hold) {
+      timing.integ = saturate(timing.integ + u, timing.integ_bits);
+    }
+    if (timing.closed || timing.open_prop) {
+      timing.pacc = saturate(timing.pacc + proportional + timing.integ, timing.pacc_bits);
+    }
+  } else if (!timing.closed) {
+    if (timing.open_prop) {
+      timing.pacc = saturate(timing.pacc + shift_down(u, timing.kp_open >= 0 ? timing.kp_open : kp),
+                             timing.pacc_bits);
+    }
+  } else if (n - t->eq_first < timing.integ_hold) {
     timing.pacc = saturate(timing.pacc + shift_down(u, kp), timing.pacc_bits);
   } else if (timing.integ_raw) {
     timing.integ = saturate(timing.integ + u, timing.integ_bits);
@@ -465,6 +558,9 @@ static void timing_pair_done(struct hek_model *m, void *user, long long n, int t
 
 static void timing_converge_start(struct hek_model *m, void *user) {
   on_converge_start(m, user);
+  timing.closed = 0;
+  timing.good_run = 0;
+  timing.closed_at = -1;
   timing.integ = 0;
   timing.pacc = 0;
   timing.pending = 0;
@@ -500,6 +596,28 @@ void hek_twin_timing_option(const char *key, double value) {
     timing.integ_hold = (long long)value;
   } else if (strcmp(key, "integ_raw") == 0) {
     timing.integ_raw = (int)value;
+  } else if (strcmp(key, "gardner_variant") == 0) {
+    timing.gardner_variant = (int)value;
+  } else if (strcmp(key, "gardner_sign") == 0) {
+    timing.gardner_sign = (int)value;
+  } else if (strcmp(key, "gardner_in_shift") == 0) {
+    timing.gardner_in_shift = (int)value;
+  } else if (strcmp(key, "offset") == 0) {
+    timing.offset = (long long)value;
+  } else if (strcmp(key, "exact") == 0) {
+    timing.exact = (int)value;
+  } else if (strcmp(key, "target_shift") == 0) {
+    timing.target_shift = (int)value;
+  } else if (strcmp(key, "close_mse") == 0) {
+    timing.close_mse = value;
+  } else if (strcmp(key, "close_count") == 0) {
+    timing.close_count = (long long)value;
+  } else if (strcmp(key, "open_prop") == 0) {
+    timing.open_prop = (int)value;
+  } else if (strcmp(key, "kp_open") == 0) {
+    timing.kp_open = (int)value;
+  } else if (strcmp(key, "pinned_closed") == 0) {
+    timing.pinned_closed = (unsigned)value;
   } else if (strcmp(key, "ffe_extra_shift") == 0) {
     timing.ffe_extra_shift = (int)value;
   } else {
@@ -540,12 +658,18 @@ void hek_twin_timing_state(double *integ, double *pacc, long long *later, long l
 }
 
 long long hek_twin_detector_means(double mean[4], int restart) {
-  long long count = timing.stat_count;
+  return hek_twin_detector_means_all(mean, 4, restart);
+}
+
+long long hek_twin_timing_closed_at(void) { return timing.closed_at; }
+
+long long hek_twin_detector_means_all(double *mean, int count, int restart) {
+  long long symbols = timing.stat_count;
   int k;
-  for (k = 0; k < DETECTOR_COUNT; k++) {
-    mean[k] = count > 0 ? timing.stat_sum[k] / (double)count : 0.0;
-    if (restart) timing.stat_sum[k] = 0.0;
+  for (k = 0; k < count && k < DETECTOR_COUNT; k++) mean[k] = symbols > 0 ? timing.stat_sum[k] / (double)symbols : 0.0;
+  if (restart) {
+    for (k = 0; k < DETECTOR_COUNT; k++) timing.stat_sum[k] = 0.0;
+    timing.stat_count = 0;
   }
-  if (restart) timing.stat_count = 0;
-  return count;
+  return symbols;
 }

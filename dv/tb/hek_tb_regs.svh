@@ -106,7 +106,7 @@ function automatic void regs_init();
   addr_coef_sel = add_reg("HEK_COEF_SEL", AccRw, 32'h0, '1, 32'h03FF, 32'h03FF);
   // nothing is captured at reset, so VALID is clear and DATA is open
   addr_coef_data = add_reg("HEK_COEF_DATA", AccRo, 32'h0, 32'hFFF0_0000, 32'h800F_FFFF, '0);
-  addr_dc_cfg = add_reg("HEK_DC_CFG", AccRw, 32'hC, '1, 32'hF, 32'hF);
+  addr_dc_cfg = add_reg("HEK_DC_CFG", AccRw, 32'hE, '1, 32'hF, 32'hF);
 endfunction
 
 function automatic int reg_index(int addr);

@@ -193,6 +193,7 @@ module hek_rxfront_tb;
   // reference, pair by pair in sample order
   function automatic void reference_segment(longint dc_shift, longint agc_init, longint agc_blocks,
                                             longint agc_target);
+    longint dc_acc = 0;  // Q11.20, dc is its upper 20 bits
     longint dc_reg = 0;
     longint code = 0;
     longint energy_count = 0;
@@ -219,14 +220,18 @@ module hek_rxfront_tb;
         sample_exp.push_back(s);
         est = pairs[n].no_pass ? 0 : pairs[n].est[p];
         // the seed lands in the load pass, before the first residual of its slot's pair
-        if (p == 0 && pairs[n].seed_pulse) dc_reg = seed_value;
+        if (p == 0 && pairs[n].seed_pulse) begin
+          dc_reg = seed_value;
+          dc_acc = seed_value <<< 12;
+        end
         res = sat(256 * pairs[n].y[p] - dc_reg - est, ResidWidth);
         if (res == (longint'(1) <<< 21) - 1 || res == -(longint'(1) <<< 21)) saturated++;
         if (pairs[n].phase == PhQuiet) begin
-          dc_reg = sat(dc_reg + (res >>> 6), DcWidth);
+          dc_acc = sat(dc_acc + ((res <<< 12) >>> 6), DcWidth + 12);
         end else if (pairs[n].phase == PhConverge || pairs[n].phase == PhData) begin
-          dc_reg = sat(dc_reg + (res >>> dc_shift), DcWidth);
+          dc_acc = sat(dc_acc + ((res <<< 12) >>> (dc_shift + 8)), DcWidth + 12);
         end
+        dc_reg = dc_acc >>> 12;
         r.phase = p[0];
         r.pair_phase = pairs[n].phase;
         r.value = res;
