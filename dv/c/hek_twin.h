@@ -54,6 +54,26 @@ void hek_twin_timing_option(const char *key, double value);
    (q, q before b[1], z, precursor); returns the symbol count */
 long long hek_twin_detector_means(double mean[4], int restart);
 
+/* Further loop options. Detector 4 is the precursor detector and 5 the
+ * Mueller-Muller detector on q without the FFE taps ahead of FFE_MAIN, and
+ * "target_shift" c adds (8192 >> c) * d^2 to both, so they lock where the
+ * first precursor of that partial output is 2^-c of the slicer level.
+ * Detector 6 is Gardner on the equalizer input of symbol n,
+ * floor(r[n-1][1] * (r[n-1][0] - r[n][0]) / 16), which needs no decision;
+ * "gardner_in_shift" s uses floor(r >> s) inputs and drops the /16,
+ * "gardner_sign" 1 takes 16 * r[n-1][1] * sgn(r[n-1][0] - r[n][0]) and
+ * "gardner_variant" 1 the samples half a symbol later. "offset" is added to
+ * every detector output. "exact" 1 runs the loop without truncation:
+ * integ += u, pacc += u * 2^(KI - KP) + integ, one step per 2^(step_bits + KI).
+ * "close_mse" and "close_count" hold the integrator (and, with "open_prop"
+ * 0, the proportional path) until the twin's MSE has stayed below
+ * close_mse for close_count symbols, "kp_open" is the proportional shift
+ * before that, and "pinned_closed" a mask of FFE taps held from then on. */
+long long hek_twin_detector_means_all(double *mean, int count, int restart);
+
+/* symbol at which the loop closed, -1 before */
+long long hek_twin_timing_closed_at(void);
+
 #ifdef __cplusplus
 }
 #endif

@@ -53,6 +53,10 @@ static struct {
   int pulse;
   long long sweep;
   int follow_twin;
+  long long eq_hold;
+  char chan_key[MAX_OPTIONS][32];
+  double chan_value[MAX_OPTIONS];
+  int chan_count;
   char option_key[MAX_OPTIONS][32];
   double option_value[MAX_OPTIONS];
   int option_count;
@@ -147,7 +151,7 @@ static void usage(void) {
           "usage: twin_study --test probe_init|master|slave --cable NAME|PATH [--ppm X]\n"
           "  [--seed N] [--symbols N] [--window N] [--noise-db X] [--write REG=VALUE]...\n"
           "  [--loop 0|1] [--symmetric PAIRS] [--hold N] [--trace N] [--pulse 0|1] [--cases DIR]\n"
-          "  [--timing KEY=VALUE]... [--sweep N] [--follow model|twin]\n"
+          "  [--timing KEY=VALUE]... [--chan KEY=VALUE]... [--eq-hold N] [--sweep N] [--follow model|twin]\n"
           "REG is a register name (EC_GEAR, FFE_GEAR, CTRL, ...) or a byte offset.\n");
   exit(2);
 }
@@ -241,6 +245,16 @@ static void parse_options(int argc, char **argv) {
       opt.option_key[opt.option_count][length] = '\0';
       opt.option_value[opt.option_count] = strtod(equal + 1, NULL);
       opt.option_count++;
+    } else if (strcmp(argv[i], "--eq-hold") == 0) {
+      opt.eq_hold = atoll(value);
+    } else if (strcmp(argv[i], "--chan") == 0) {
+      const char *equal = strchr(value, '=');
+      size_t length = equal == NULL ? 0 : (size_t)(equal - value);
+      if (opt.chan_count == MAX_OPTIONS || length == 0 || length >= sizeof(opt.chan_key[0])) usage();
+      memcpy(opt.chan_key[opt.chan_count], value, length);
+      opt.chan_key[opt.chan_count][length] = '\0';
+      opt.chan_value[opt.chan_count] = strtod(equal + 1, NULL);
+      opt.chan_count++;
     } else if (strcmp(argv[i], "--trace") == 0) {
       opt.trace = atoll(value);
     } else if (strcmp(argv[i], "--write") == 0) {
@@ -618,16 +632,16 @@ static void sweep_step(void) {
     return;
   }
   {
-    double mean[4];
+    double mean[7];
     double sum = 0.0;
     long long n;
-    long long symbols = hek_twin_detector_means(mean, 1);
+    long long symbols = hek_twin_detector_means_all(mean, 7, 1);
     for (n = slot - SWEEP_SYMBOLS; n < slot - 4; n++) {
       double e = sim.e_twin[n - sim.converge_slot];
       sum += e * e;
     }
-    printf("sweep offset %+3d steps (later positive): mean u on q %9.1f, q before b1 %9.1f, z %9.1f, precursor %9.1f over %lld symbols, twin snr %.2f dB\n",
-           offset, mean[0], mean[1], mean[2], mean[3], symbols,
+    printf("sweep offset %+3d steps (later positive): mean u on q %9.1f, q before b1 %9.1f, z %9.1f, precursor %9.1f, post precursor %9.1f, post mm %9.1f, gardner %9.1f over %lld symbols, twin snr %.2f dB\n",
+           offset, mean[0], mean[1], mean[2], mean[3], mean[4], mean[5], mean[6], symbols,
            db10((2.0 / 3.0) * SLICER_LEVEL * SLICER_LEVEL * (double)(SWEEP_SYMBOLS - 4) / sum));
   }
   measuring = 0;
@@ -664,9 +678,9 @@ static void trace_line(void) {
   }
   printf(" dfe1 %d/%.1f", hek_model_dfe_tap(0), 16.0 * hek_twin_dfe_tap(0));
   {
-    double mean[4];
-    hek_twin_detector_means(mean, 1);
-    printf(" u %.0f %.0f %.0f %.0f\n", mean[0], mean[1], mean[2], mean[3]);
+    double mean[7];
+    hek_twin_detector_means_all(mean, 7, 1);
+    printf(" u %.0f %.0f %.0f %.0f %.0f %.0f %.0f\n", mean[0], mean[1], mean[2], mean[3], mean[4], mean[5], mean[6]);
   }
 }
 
@@ -720,7 +734,8 @@ static void print_loop(long long first, long long last) {
     if (i != main_tap && range > side) side = range;
   }
   printf("\n");
-  printf("LOOP steps %d expected %.1f side_excursion %.4f taps_m1_m_p1 %+.4f %+.4f %+.4f\n",
+  printf("LOOP closed_at %lld steps %d expected %.1f side_excursion %.4f taps_m1_m_p1 %+.4f %+.4f %+.4f\n",
+         hek_twin_timing_closed_at() >= 0 ? hek_twin_timing_closed_at() - sim.converge_slot : -1,
          sim.steps_at_last - sim.steps_at_first, expected, side, hek_twin_ffe_tap(main_tap - 1),
          hek_twin_ffe_tap(main_tap), hek_twin_ffe_tap(main_tap + 1));
 }
@@ -842,6 +857,7 @@ int main(int argc, char **argv) {
   }
   hek_chan_config("ppm", opt.ppm);
   hek_chan_config("noise_db", opt.noise_db);
+  for (i = 0; i < opt.chan_count; i++) hek_chan_config(opt.chan_key[i], opt.chan_value[i]);
 
   memset(&sim, 0, sizeof(sim));
   sim.rng = 0x9E3779B97F4A7C15ULL ^ (uint64_t)(uint32_t)opt.seed * 0x100000001B3ULL;
@@ -879,12 +895,16 @@ int main(int argc, char **argv) {
   for (i = 0; i < opt.write_count; i++) {
     if (opt.writes[i].addr != HEK_CTRL) write_both(opt.writes[i].addr, opt.writes[i].data);
   }
-  write_both(HEK_CTRL, opt.ctrl);
+  write_both(HEK_CTRL, opt.eq_hold > 0 ? opt.ctrl | HEK_CTRL_FFE_FREEZE_MASK | HEK_CTRL_DFE_FREEZE_MASK : opt.ctrl);
   write_both(HEK_TRAIN, HEK_SET(HEK_TRAIN_START, 1) | HEK_SET(HEK_TRAIN_RETRIES, 3));
 
   next_trace = opt.trace;
   while (!sim.done) {
     run_cycle();
+    if (opt.eq_hold > 0 && sim.converge_slot >= 0 && hek_model_slot() == sim.converge_slot + opt.eq_hold) {
+      opt.eq_hold = 0;
+      write_both(HEK_CTRL, opt.ctrl);
+    }
     if (opt.sweep > 0) sweep_step();
     if (opt.trace > 0 && sim.converge_slot >= 0 && hek_model_slot() - sim.converge_slot >= next_trace) {
       trace_line();
