@@ -440,14 +440,36 @@ Until then ``FFE_MAIN`` must be set for the cable.
 Timing recovery
 ---------------
 
-In master mode (``ROLE`` = 0) and with ``TIMING_FREEZE`` set the loop is frozen.
-A write of ``HEK_STEP`` requests one manual step, which is issued in slot cycle 2
-of the first slot that starts at least two cycles after the write completes. A
-request written while one is pending replaces it, unless the write completes in the
-cycle the pending step is issued, in which case the new request waits for the next
-slot. At most one step is issued per slot, and ``pi_dir_o`` holds its value until
-the next step. The slave-mode loop is described in the known issues as
-not yet built. Until it is, the phase is fixed apart from manual steps.
+In slave mode (``ROLE`` = 1) a second-order loop moves the sampling phase so that
+the far end's symbols are sampled at the same point of the pulse. Its detector is a
+Gardner detector on the equalizer input, which needs no decisions and so also works
+while the equalizer is still far from converged. The loop runs once per symbol m of
+a CONVERGE or DATA pair while ``ROLE`` is 1 and ``TIMING_FREEZE`` is 0. With
+a = r[m-1][0], b = r[m-1][1] and c = r[m][0] (r taken as 0 before m_c):
+
+    u = (b * (a - c)) >>> 4
+    integ = sat22(integ + u)
+    pacc = sat32(pacc + (u <<< (KI_SHIFT - KP_SHIFT)) + integ)
+
+where a ``KP_SHIFT`` above ``KI_SHIFT`` counts as equal to it. When
+pacc >= 2^(14 + KI_SHIFT), 2^(14 + KI_SHIFT) is subtracted and a step later
+(``pi_dir_o`` = 0) falls due. When pacc <= -2^(14 + KI_SHIFT), it is added and a
+step earlier falls due. A loop step due from symbol m is issued in slot cycle 2 of
+slot m + 2. integ and pacc are cleared at the first CONVERGE slot, and the loop
+holds them while it does not run. The integrator covers about 240 ppm.
+
+In slave mode the FFE and DFE skip every update driven by err[k] with
+k - m_c < 1024, so the loop settles before the equalizer adapts. Without this hold,
+the FFE can rebuild a delayed pulse faster than the loop moves, and the loop loses
+its reference. The gear ages still count from m_c.
+
+A write of ``HEK_STEP`` requests one manual step in either mode, which is issued in
+slot cycle 2 of the first slot that starts at least two cycles after the write
+completes. A manual request written while one is pending replaces it, unless the
+write completes in the cycle the pending step is issued, in which case the new
+request waits for the next slot. When a manual step and a loop step fall due in the
+same slot, the manual step is issued and the loop's step is lost. At most one step
+is issued per slot, and ``pi_dir_o`` holds its value until the next step.
 
 Phase machine
 -------------
@@ -699,7 +721,7 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x44
      - ``HEK_TIMING``
      - RW
-     - [3:0] KP_SHIFT (6), [11:8] KI_SHIFT (10)
+     - [3:0] KP_SHIFT (3), [11:8] KI_SHIFT (13)
    * - 0x48
      - ``HEK_STEP``
      - WO

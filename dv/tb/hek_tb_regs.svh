@@ -95,7 +95,7 @@ function automatic void regs_init();
   addr_ec_gear = add_reg("HEK_EC_GEAR", AccRw, 32'h000D_CCAB, '1, 32'h00FF_FFFF, 32'h00FF_FFFF);
   addr_ffe_gear = add_reg("HEK_FFE_GEAR", AccRw, 32'h0006_C4A2, '1, 32'h00FF_FFFF, 32'h00FF_FFFF);
   addr_dfe_gear = add_reg("HEK_DFE_GEAR", AccRw, 32'h0006_C4A2, '1, 32'h00FF_FFFF, 32'h00FF_FFFF);
-  addr_timing = add_reg("HEK_TIMING", AccRw, 32'h0000_0A06, '1, 32'h0F0F, 32'h0F0F);
+  addr_timing = add_reg("HEK_TIMING", AccRw, 32'h0000_0D03, '1, 32'h0F0F, 32'h0F0F);
   addr_step = add_reg("HEK_STEP", AccWo, 32'h0, '1, 32'h0, 32'h3);
   addr_agc = add_reg("HEK_AGC", AccRw, 32'h01F4_4010, '1, 32'h03FF_FF3F, 32'h03FF_FF3F);
   // the AGC code has no reset value, dc resets to 0

@@ -52,7 +52,7 @@ module tb_hek_regs;
     define_reg(14, "HEK_EC_GEAR", 8'h38, AccessRw, 32'h00FF_FFFF, 32'h000D_CCAB);
     define_reg(15, "HEK_FFE_GEAR", 8'h3C, AccessRw, 32'h00FF_FFFF, 32'h0006_C4A2);
     define_reg(16, "HEK_DFE_GEAR", 8'h40, AccessRw, 32'h00FF_FFFF, 32'h0006_C4A2);
-    define_reg(17, "HEK_TIMING", 8'h44, AccessRw, 32'h0000_0F0F, 32'h0000_0A06);
+    define_reg(17, "HEK_TIMING", 8'h44, AccessRw, 32'h0000_0F0F, 32'h0000_0D03);
     define_reg(18, "HEK_STEP", 8'h48, AccessWo, 32'h0000_0003, 32'h0000_0000);
     define_reg(19, "HEK_AGC", 8'h4C, AccessRw, 32'h03FF_FF3F, 32'h01F4_4010);
     define_reg(20, "HEK_AGC_DC", 8'h50, AccessRo, 32'hFFFF_F03F, NoReset);
