@@ -1,0 +1,135 @@
+Verification plan
+=================
+
+The block is checked at the top level against one bit-exact, transaction-level
+reference model written in C from the interface specification. The testbench is
+SystemVerilog with APB and PCS bus-functional tasks and runs the channel model,
+the reference model and the double-precision twin in lockstep through DPI-C. Each
+cycle the channel turns the block's DAC symbols and phase steps into ADC strobes
+and samples, the model sees the same inputs, and a scoreboard compares every
+stream of the model with the block in order. The units with the most state have
+small testbenches of their own, with expected values computed in the testbench
+from the specification's formulas.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - where
+     - what it does
+   * - testbench
+     - ``dv/tb``
+     - clock, reset, APB and PCS tasks, watchdog, scoreboard, tests
+   * - channel
+     - ``dv/c/hek_channel.c``
+     - hybrid and cable echo, insertion loss, far-end PAM3 source at its own clock,
+       noise, ADC offset and clipping, phase interpolator, strobe timing
+   * - cable tables
+     - ``dv/tests/cases``
+     - echo and far-end responses written by ``dv/scripts/gen_cables.py`` from
+       RLGC values
+   * - reference model
+     - ``dv/c/hek_model.c``
+     - every computation of the specification, bit for bit
+   * - twin
+     - ``dv/c/hek_twin.c``
+     - the same DSP in double precision, to bound the fixed-point loss
+   * - unit testbenches
+     - ``dv/unit``
+     - the phase machine, the echo canceller core, the front end and FFE, the DFE,
+       the registers
+
+Compared streams
+----------------
+
+The scoreboard compares the phase at every slot start, the DAC symbol of every
+slot, every TX request, every residual, every equalizer input, every FFE output,
+every slicer result (q, d and err), every decision delivered to the PCS, every
+phase step and every interrupt event. APB reads are compared under the model's
+mask of bits it predicts exactly at that cycle. The first mismatch stops the test
+with its seed, cycle, slot, stream, index, expected and observed values.
+
+Tests
+-----
+
+``make test TEST=name CABLE=cable PPM=ppm SEED=n`` runs one test and ``make test``
+runs the suite in ``dv/tests/suite.txt``. Every test is self-checking and runs
+from a random initial state with assertions on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``reset_apb``
+     - reset values and access types of every register, PSLVERR cases, W1C and
+       event collisions, an access straddling reset, an access in the first cycle
+       after reset
+   * - ``startup_master``
+     - startup to DATA in master mode on the echo-free and short cables, decisions
+       against the far-end source, the model throughout
+   * - ``slots``
+     - model comparison with 9, 10 and 11-cycle slots and 4-cycle gaps made by
+       manual phase steps
+   * - ``strobe_glitch``
+     - a missing, an extra and an early strobe in each phase
+   * - ``strobe_loss``
+     - strobes stop in each phase, then START, then STOP
+   * - ``retrain``
+     - START in DATA, no symbol or decision repeated or torn
+   * - ``pcs_once``
+     - every PCS symbol taken reaches the DAC once and in order
+   * - ``retries``
+     - failed attempts until FAIL, then START trains again
+   * - ``probe_init``
+     - initial ERLE, load slot and ERLE after 50,000 symbols of LMS with the far
+       end on, against the targets, beside the twin's figures
+   * - ``exact_taps``
+     - with no noise and an echo on the ADC grid, every loaded tap read back over
+       APB equals the true echo within one LSB, at converter latency 0 and 7
+   * - ``link``
+     - slave-mode startup to DATA, slicer SNR and symbol errors
+
+Targets
+-------
+
+The targets are those of the requirements. Each measured figure is printed by the
+test named beside it, and the README's results table names the make target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - measured by
+   * - coefficients loaded within 33,000 symbols of probe start
+     - ``make test TEST=probe_init``
+   * - at least 45 dB ERLE on every cable, far end silent
+     - ``make test TEST=probe_init CABLE=...``
+   * - at least 55 dB ERLE after 50,000 symbols of LMS, far end on
+     - ``make test TEST=probe_init CABLE=...``
+   * - DATA within 60,000 symbols of probe end at +-100 ppm on c1000, SNR at least
+       22 dB, no symbol errors in 200,000 symbols
+     - ``make test TEST=link CABLE=c1000 PPM=+100``
+   * - cell area at most 100,000 NAND2
+     - ``make synth``
+
+Mutants
+-------
+
+Thirty one-line faults are drawn once by ``dv/mutants/draw.sh``: 15 lines of
+control logic and 15 of datapath, chosen with ``shuf`` on a fixed seed from every
+line of the units that can take a fault, each fault being the first operator of
+``dv/mutants/operators.txt`` that applies to the line. These are deliberate test
+bugs. Each is applied to a copy of the RTL and run against the test in its row,
+and ``make mutants`` fails when a mutant of a unit in CI survives. The table is
+``dv/mutants/mutants.tsv``. A row leaves it only if it does not build or its line
+is gone, and later draws only add rows.
+
+Not covered yet
+---------------
+
+Coverage, formal proofs and the layout flow are not run yet. The known issues list
+what is missing and why.
