@@ -55,6 +55,7 @@ void hek_m_eq_start(struct hek_model *m) {
   m->agc_sum = 0;
   m->agc_pairs = 0;
   m->agc_block = 0;
+  hek_m_timing_start(m);
   if (m->hooks.converge_start) m->hooks.converge_start(m, m->hooks.user);
 }
 
@@ -71,6 +72,8 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   int window_end = 0;
 
   if (!m->eq_active || n < m->eq_first) return;
+
+  hek_m_timing_symbol(m, n);
 
   for (i = 0; i < HEK_FFE_TAPS; i++) {
     acc += hek_asr(m->ffe[i], 6) * hek_m_eq_r(m, n - i / 2, 1 - (i & 1));
@@ -136,8 +139,9 @@ void hek_m_eq_slot(struct hek_model *m) {
   if (m->eq_active && k >= m->eq_first && k <= m->eq_last) {
     int sign = hek_sgn(m->err_ring[ring(k)]);
     long long age = k - m->eq_first;
+    int held = m->role == 1 && age < HEK_EQ_HOLD;
     int i;
-    if (!(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
+    if (!held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
       int shift = hek_m_gear_shift(m->ffe_gear, age);
       for (i = 0; i < HEK_FFE_TAPS; i++) {
         int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
@@ -146,7 +150,7 @@ void hek_m_eq_slot(struct hek_model *m) {
         set_ffe(m, i, (int32_t)hek_sat((int64_t)m->ffe[i] - sign * (u < 0 ? -step : step), 20));
       }
     }
-    if (!(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
+    if (!held && !(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
       int shift = hek_m_gear_shift(m->dfe_gear, age);
       int step = shift >= 9 ? 0 : (256 >> shift);
       for (i = 1; i <= HEK_DFE_TAPS; i++) {

@@ -67,6 +67,8 @@ enum {
 #define HEK_NUM_REGS 26
 #define HEK_HISTORY 64
 #define HEK_COEF_LOG 4096
+#define HEK_EQ_HOLD 1024
+#define HEK_STEP_RING 4
 
 /* largest MSE */
 #define HEK_MSE_MAX ((1 << 20) - 1)
@@ -205,6 +207,13 @@ struct hek_model {
   int step_eligible;
   int step_dir;
 
+  /* timing loop */
+  int64_t timing_integ;
+  int64_t timing_pacc;
+  int loop_due[HEK_STEP_RING];
+  long long loop_due_slot[HEK_STEP_RING];
+  int loop_due_dir[HEK_STEP_RING];
+
   /* transmit */
   int x[HEK_X_RING];
 
@@ -342,6 +351,11 @@ void hek_m_eq_start(struct hek_model *m);
 void hek_m_eq_symbol(struct hek_model *m, long long n, int tag);
 void hek_m_eq_slot(struct hek_model *m);
 int32_t hek_m_eq_r(const struct hek_model *m, long long n, int p);
+
+/* timing loop (hek_model_timing.c) */
+void hek_m_timing_start(struct hek_model *m);
+void hek_m_timing_symbol(struct hek_model *m, long long n);
+int hek_m_timing_take(struct hek_model *m, long long slot, int *dir);
 
 /* registers (hek_model_regs.c) */
 void hek_m_regs_reset(struct hek_model *m);

@@ -261,14 +261,20 @@ void hek_m_slot_events(struct hek_model *m, int pcs_symbol) {
         hek_m_push(m, HEK_S_TXREQ, s, 0, 0, 0);
       }
       break;
-    case 2:
+    case 2: {
+      int loop_dir = 0;
+      int loop_step = hek_m_timing_take(m, s, &loop_dir);
       hek_m_push(m, HEK_S_DAC, s, hek_m_x(m, s), 0, 0);
       if (m->step_pending && m->step_eligible) {
+        /* a manual step wins and the loop's step of this slot is lost */
         hek_m_push(m, HEK_S_STEP, s, m->step_dir, 0, 0);
         m->step_pending = 0;
         m->step_eligible = 0;
+      } else if (loop_step) {
+        hek_m_push(m, HEK_S_STEP, s, loop_dir, 0, 0);
       }
       break;
+    }
     case 8:
     case 9:
       hek_m_lms_cycle(m);

@@ -73,6 +73,15 @@ static int ffe_count;
 static int slicer_count;
 static int keep_eq;
 
+/* every equalizer input and phase step, for the timing loop check */
+#define STEP_KEEP 16384
+static int eq_r[MAX_SLOTS][2];
+static int eq_seen[MAX_SLOTS];
+static long long step_at[STEP_KEEP];
+static int step_dir[STEP_KEEP];
+static long long step_count;
+static double far_alpha;
+
 static double uniform(void) {
   rng_state ^= rng_state << 13;
   rng_state ^= rng_state >> 7;
@@ -95,6 +104,16 @@ static int sample_value(long long n, int p) {
   value += true_echo;
   if (noise > 0.0) value += noise * (2.0 * uniform() - 1.0);
   if (far_on == 1) value += far_amplitude * (double)((int)(uniform() * 3.0) - 1);
+  /* a skewed pulse, alpha on the new symbol at phase 0, biases the Gardner detector */
+  if (far_on == 3) {
+    if (p == 0) {
+      far_previous = far_symbol;
+      far_symbol = (int)(uniform() * 3.0) - 1;
+      value += far_amplitude * (far_alpha * far_symbol + (1.0 - far_alpha) * far_previous);
+    } else {
+      value += far_amplitude * far_symbol;
+    }
+  }
   if (far_on == 2) {
     if (p == 0) {
       far_previous = far_symbol;
@@ -132,6 +151,11 @@ static void drain(void) {
   while (hek_model_pop(HEK_S_STEP, &index, &a, &b, &c)) {
     steps++;
     step_slot = index;
+    if (step_count < STEP_KEEP) {
+      step_at[step_count] = index;
+      step_dir[step_count] = (int)a;
+    }
+    step_count++;
   }
   while (hek_model_pop(HEK_S_EVENT, &index, &a, &b, &c)) {
     if (a >= 0 && a < 8) events[a]++;
@@ -144,6 +168,10 @@ static void drain(void) {
     if (keep_eq && eqin_count < KEEP) resid_value[eqin_count] = b;
   }
   while (hek_model_pop(HEK_S_EQIN, &index, &a, &b, &c)) {
+    if (index >= 0 && index < MAX_SLOTS && (a == 0 || a == 1)) {
+      eq_r[index][a] = (int)b;
+      eq_seen[index] |= 1 << a;
+    }
     if (keep_eq && eqin_count < KEEP) {
       eqin_index[eqin_count] = index;
       eqin_phase[eqin_count] = a;
@@ -239,6 +267,10 @@ static void start_over(void) {
   memset(phase_start, -1, sizeof(phase_start));
   memset(events, 0, sizeof(events));
   memset(echo, 0, sizeof(echo));
+  memset(eq_r, 0, sizeof(eq_r));
+  memset(eq_seen, 0, sizeof(eq_seen));
+  step_count = 0;
+  far_alpha = 0.5;
   rng_state = 0x9E3779B97F4A7C15ull;
   keep_eq = 0;
   eqin_count = 0;
@@ -681,6 +713,225 @@ static void test_link(void) {
          errors, hek_twin_snr_db(), hek_model_mse());
 }
 
+/* timing loop and equalizer hold, against our own loop on the equalizer inputs */
+struct loop_setting {
+  long long first;
+  unsigned timing;
+  int freeze;
+  double alpha;
+};
+
+static int loop_due_at[MAX_SLOTS];
+
+static long long clamp_signed(long long value, int bits, long long *hits) {
+  long long top = (1LL << (bits - 1)) - 1;
+  long long bottom = -top - 1;
+  if (value > top || value < bottom) (*hits)++;
+  return value > top ? top : (value < bottom ? bottom : value);
+}
+
+static int taps_at_start(int main_tap) {
+  int i;
+  for (i = 0; i < 16; i++) {
+    if (hek_model_ffe_tap(i) != (i == main_tap ? 262144 : 0)) return 0;
+  }
+  for (i = 0; i < 48; i++) {
+    if (hek_model_dfe_tap(i) != 0) return 0;
+  }
+  return 1;
+}
+
+static void run_to_slot(long long slot) {
+  while (last_slot < slot && cycle < 40000000) run_cycle();
+}
+
+/* Writes each setting in the first cycle of its slot, so it holds for that
+   slot's symbol on, and the manual step request in the first cycle of slot
+   mc + manual (issued in the next slot). Ends after slot cycle 2 of mc + last + 2. */
+static void drive_plan(int role, long long mc, const struct loop_setting *plan, int plans,
+                       long long manual, long long last) {
+  int p;
+  far_alpha = plan[0].alpha;
+  for (p = 1; p <= plans; p++) {
+    long long next = p < plans ? plan[p].first : last + 3;
+    CHECK(last_slot < mc + next, "plan step at m_c + %lld driven late", next);
+    if (manual >= plan[p - 1].first && manual < next) {
+      run_to_slot(mc + manual);
+      write_reg(HEK_STEP, HEK_STEP_REQUEST_MASK);
+    }
+    run_to_slot(mc + next);
+    if (p == plans) break;
+    write_reg(HEK_TIMING, plan[p].timing);
+    write_reg(HEK_CTRL, 0x00002100u | (unsigned)role |
+                            (plan[p].freeze ? HEK_CTRL_TIMING_FREEZE_MASK : 0u));
+    far_alpha = plan[p].alpha;
+  }
+}
+
+/* our loop over symbols mc to mc + last, from cleared state */
+static void our_loop(int role, long long mc, const struct loop_setting *plan, int plans,
+                     long long last, long long *integ_hits, long long *pacc_hits) {
+  long long integ = 0;
+  long long pacc = 0;
+  long long missing = 0;
+  long long m;
+  for (m = mc; m <= mc + last; m++) {
+    long long a;
+    long long b;
+    long long c;
+    long long u;
+    int kp;
+    int ki;
+    int gain;
+    long long threshold;
+    int current = 0;
+    int p;
+    for (p = 0; p < plans; p++) {
+      if (m - mc >= plan[p].first) current = p;
+    }
+    if (eq_seen[m] != 3) missing++;
+    loop_due_at[m + 2] = 0;
+    if (role != 1 || plan[current].freeze) continue;
+    kp = (int)(plan[current].timing & 15u);
+    ki = (int)((plan[current].timing >> 8) & 15u);
+    gain = kp > ki ? 0 : ki - kp;
+    threshold = 1LL << (14 + ki);
+    a = m > mc ? eq_r[m - 1][0] : 0;
+    b = m > mc ? eq_r[m - 1][1] : 0;
+    c = eq_r[m][0];
+    u = (long long)floor((double)(b * (a - c)) / 16.0);
+    integ = clamp_signed(integ + u, 22, integ_hits);
+    pacc = clamp_signed(pacc + u * (1LL << gain) + integ, 32, pacc_hits);
+    if (pacc >= threshold) {
+      pacc -= threshold;
+      loop_due_at[m + 2] = 1;
+    } else if (pacc <= -threshold) {
+      pacc += threshold;
+      loop_due_at[m + 2] = 2;
+    }
+  }
+  CHECK(missing == 0, "role %d: %lld symbols without both equalizer inputs", role, missing);
+}
+
+/* the step stream in slots mc + 2 to mc + last + 2 against ours, the manual step taking its slot */
+static void compare_steps(int role, long long mc, long long manual, long long last, long long *earlier,
+                          long long *later) {
+  long long seen = 0;
+  long long expected = 0;
+  long long wrong = -1;
+  long long i = 0;
+  long long s;
+  while (i < step_count && i < STEP_KEEP && step_at[i] < mc + 2) i++;
+  for (s = mc + 2; s <= mc + last + 2; s++) {
+    int dir;
+    if (manual >= 0 && s == mc + manual + 1) {
+      dir = 0;
+    } else if (loop_due_at[s] != 0) {
+      dir = loop_due_at[s] - 1;
+      if (dir) {
+        (*earlier)++;
+      } else {
+        (*later)++;
+      }
+    } else {
+      continue;
+    }
+    if (wrong < 0 && (i + expected >= step_count || i + expected >= STEP_KEEP ||
+                      step_at[i + expected] != s || step_dir[i + expected] != dir)) {
+      wrong = s - mc;
+    }
+    expected++;
+  }
+  while (i + seen < step_count && i + seen < STEP_KEEP && step_at[i + seen] <= mc + last + 2) seen++;
+  CHECK(step_count <= STEP_KEEP, "role %d: more than %d steps", role, STEP_KEEP);
+  CHECK(seen == expected && wrong < 0,
+        "role %d: %lld steps, expected %lld, first difference in slot m_c + %lld", role, seen,
+        expected, wrong);
+}
+
+static void test_timing_loop(int role) {
+  static const struct loop_setting plan[] = {
+      {0, 0x0205u, 0, 0.5},     /* KP above KI, unbiased detector */
+      {1100, 0x0D03u, 0, 0.25}, /* reset gains, detector biased early */
+      {2600, 0x0205u, 0, 0.25}, /* no proportional gain again */
+      {4100, 0x0205u, 1, 0.25}, /* loop frozen */
+      {4300, 0x0602u, 0, 0.75}, /* KI above KP, detector biased late */
+  };
+  static const struct loop_setting retrain[] = {{0, 0x0602u, 0, 0.5}};
+  const int plans = (int)(sizeof(plan) / sizeof(plan[0]));
+  const long long manual = 2700;
+  const long long last = 6700;
+  long long mc;
+  long long integ_hits = 0;
+  long long pacc_hits = 0;
+  long long earlier = 0;
+  long long later = 0;
+  int held_ok;
+  int moved;
+
+  start_over();
+  offset = 1.0;
+  echo[0] = 100.0;
+  run(40);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_RESID, 0x0070FFFFu);
+  write_reg(HEK_TIMING, plan[0].timing);
+  write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
+  write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(4, 4000000);
+  far_on = 3;
+  far_amplitude = 100.0;
+  far_alpha = plan[0].alpha;
+  run_until_phase(5, 400000);
+  CHECK(hek_model_phase() == 5, "role %d: no CONVERGE", role);
+  mc = phase_start[5];
+
+  /* hold: the update driven by err[mc + 1023] lands at slot mc + 1026 */
+  run_to_slot(mc + 20);
+  moved = !taps_at_start(2);
+  CHECK(moved == !role, "role %d: equalizer %s by the 20th symbol", role,
+        moved ? "moved" : "held");
+  run_to_slot(mc + 1026);
+  held_ok = taps_at_start(2);
+  run_to_slot(mc + 1027);
+  if (role == 1) {
+    CHECK(held_ok, "slave: equalizer moved before err[m_c + 1024]");
+    CHECK(!taps_at_start(2), "slave: equalizer did not move on err[m_c + 1024]");
+  }
+
+  drive_plan(role, mc, plan, plans, manual, last);
+  CHECK(hek_model_phase() == 5 || hek_model_phase() == 6, "role %d: left the equalizer phases",
+        role);
+  our_loop(role, mc, plan, plans, last, &integ_hits, &pacc_hits);
+  compare_steps(role, mc, manual, last, &earlier, &later);
+  printf("timing loop, role %d: %lld steps (%lld earlier, %lld later), saturated integ %lld pacc %lld\n",
+         role, step_count, earlier, later, integ_hits, pacc_hits);
+  if (role != 1) return;
+  CHECK(earlier > 0 && later > 0, "slave: loop steps %lld earlier, %lld later", earlier, later);
+  CHECK(integ_hits > 0 && pacc_hits > 0, "slave: saturation not reached (integ %lld, pacc %lld)",
+        integ_hits, pacc_hits);
+  CHECK(loop_due_at[mc + manual + 1] != 0, "slave: no loop step due in the manual step's slot");
+
+  /* a retrain clears integ and pacc at the next first CONVERGE slot */
+  far_on = 0;
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(4, 4000000);
+  far_on = 3;
+  far_alpha = retrain[0].alpha;
+  run_until_phase(5, 400000);
+  CHECK(hek_model_phase() == 5 && phase_start[5] > mc + last, "slave: no CONVERGE after retrain");
+  mc = phase_start[5];
+  drive_plan(role, mc, retrain, 1, -1, 400);
+  integ_hits = 0;
+  pacc_hits = 0;
+  earlier = 0;
+  later = 0;
+  our_loop(role, mc, retrain, 1, 400, &integ_hits, &pacc_hits);
+  compare_steps(role, mc, -1, 400, &earlier, &later);
+  CHECK(earlier + later > 0, "slave: no loop step after retrain");
+}
+
 int main(void) {
   test_reset_values();
   test_step();
@@ -694,6 +945,8 @@ int main(void) {
   test_lms_slots();
   test_equalizer_start();
   test_link();
+  test_timing_loop(1);
+  test_timing_loop(0);
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }
