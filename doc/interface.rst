@@ -456,7 +456,8 @@ pacc >= 2^(14 + KI_SHIFT), 2^(14 + KI_SHIFT) is subtracted and a step later
 (``pi_dir_o`` = 0) falls due. When pacc <= -2^(14 + KI_SHIFT), it is added and a
 step earlier falls due. A loop step due from symbol m is issued in slot cycle 2 of
 slot m + 2. integ and pacc are cleared at the first CONVERGE slot, and the loop
-holds them while it does not run. The integrator covers about 240 ppm.
+holds them while it does not run. With the default ``KI_SHIFT`` of 13 the
+integrator covers about 240 ppm.
 
 In slave mode the FFE and DFE skip every update driven by err[k] with
 k - m_c < 1024, so the loop settles before the equalizer adapts. Without this hold,
