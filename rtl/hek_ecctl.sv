@@ -50,6 +50,8 @@ module hek_ecctl
   localparam int unsigned StopCycles = PairGapMax;
   localparam logic [7:0] NoLag = 8'd255;
 
+  localparam logic signed [AdcWidth-1:0] AdcCodeMax = $signed({1'b0, {(AdcWidth - 1) {1'b1}}});
+  localparam logic signed [AdcWidth-1:0] AdcCodeMin = $signed({1'b1, {(AdcWidth - 1) {1'b0}}});
   localparam logic signed [ScaleWidth-1:0] ScaleRound = ScaleWidth'(1) <<< (ScaleShift - 1);
   localparam logic signed [SumWidth:0] SumMax = (SumWidth + 1)'((1 << (SumWidth - 1)) - 1);
   localparam logic signed [SumWidth:0] SumMin = -(SumWidth + 1)'(1 << (SumWidth - 1));
@@ -230,7 +232,7 @@ module hek_ecctl
   // TX history shifts in the last cycle of a slot, so that it is aligned at slot cycle 0
   always_comb begin
     hist_entry = tx_pending_q;
-    for (int index = 1; index <= PreDepth; index++) begin
+    for (int unsigned index = 1; index <= PreDepth; index++) begin
       if (ctl_i.conv_latency == LatencyWidth'(index)) begin
         hist_entry = pre_q[index-1];
       end
@@ -241,11 +243,11 @@ module hek_ecctl
     if (slot_end) begin
       tx_pending_q <= '0;
       pre_q[0] <= tx_pending_q;
-      for (int index = 1; index < PreDepth; index++) begin
+      for (int unsigned index = 1; index < PreDepth; index++) begin
         pre_q[index] <= pre_q[index-1];
       end
       hist_q[0] <= hist_entry;
-      for (int index = 1; index < HistDepth; index++) begin
+      for (int unsigned index = 1; index < HistDepth; index++) begin
         hist_q[index] <= hist_q[index-1];
       end
     end else if (tx_i.valid) begin
@@ -257,12 +259,12 @@ module hek_ecctl
   assign pick = PickWidth'(head_q[WordIndexWidth-1:1]) + PickWidth'(!filter_pass);
 
   always_comb begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       if (plan == PassSum) begin
         lane_cmd_o.symbol[lane] = 2'sd1;
       end else begin
         lane_cmd_o.symbol[lane] = hist_q[SymPerLane*lane];
-        for (int offset = 1; offset <= SymPerLane; offset++) begin
+        for (int unsigned offset = 1; offset <= SymPerLane; offset++) begin
           if (pick == PickWidth'(offset)) begin
             lane_cmd_o.symbol[lane] = hist_q[SymPerLane*lane+offset];
           end
@@ -284,9 +286,8 @@ module hek_ecctl
     end
   end
 
-  assign sample_now = sample_q[word_phase];
-  assign sample_clip = sample_now == {1'b1, {(AdcWidth - 1) {1'b0}}}
-      || sample_now == {1'b0, {(AdcWidth - 1) {1'b1}}};
+  assign sample_now  = sample_q[word_phase];
+  assign sample_clip = sample_now == AdcCodeMin || sample_now == AdcCodeMax;
 
   // shared adder for the period sums, Q_p and the seed
   always_comb begin
@@ -311,8 +312,8 @@ module hek_ecctl
   end
 
   assign sum_total = (SumWidth + 1)'(sum_a) + (SumWidth + 1)'(sum_b);
-  assign sum_sat = sum_total > SumMax ? SumMax[SumWidth-1:0]
-      : sum_total < SumMin ? SumMin[SumWidth-1:0] : sum_total[SumWidth-1:0];
+  assign sum_sat = sum_total > SumMax ? SumWidth'(SumMax)
+      : sum_total < SumMin ? SumWidth'(SumMin) : SumWidth'(sum_total);
 
   // Load constant C_p = -floor((733*S_p + 2^24 - 262920*T_p) / 2^25), which equals S_p - Q_p.
   // The head index is 0 in the sum pass, so T_0 is complete in cycle 7 and T_1 in cycle 8,
@@ -337,9 +338,9 @@ module hek_ecctl
         sum_q[sum_index] <= sum_sat;
       end
     end else if (tdr_pass && slot_i.slot_cycle == 4'd0 && tdr_lane == '0) begin
-      sum_q[0] <= {NoLag, {CoefWidth{1'b0}}};
+      sum_q[0] <= $signed({NoLag, {CoefWidth{1'b0}}});
     end else if (tdr_replace) begin
-      sum_q[0] <= {tdr_tap, tdr_value};
+      sum_q[0] <= $signed({tdr_tap, tdr_value});
     end
     if (scale_en) begin
       load_q[scale_phase] <= load_next;
@@ -378,8 +379,8 @@ module hek_ecctl
     end
   end
 
-  assign gear_end0 = GearAgeWidth'(1) << cfg_i.ec_gears.g0.dur;
-  assign gear_end1 = gear_end0 + (GearAgeWidth'(1) << cfg_i.ec_gears.g1.dur);
+  assign gear_end0 = GearAgeWidth'(1'b1) << cfg_i.ec_gears.g0.dur;
+  assign gear_end1 = gear_end0 + (GearAgeWidth'(1'b1) << cfg_i.ec_gears.g1.dur);
 
   always_comb begin
     if (check_q) begin
@@ -395,17 +396,17 @@ module hek_ecctl
 
   assign error_wide = ErrorWidth'(resid_q[word_phase]) <<< 8;
   assign error_shifted = error_wide >>> gear_shift_now;
-  assign error = error_shifted > ErrorMax ? ErrorMax[WordWidth-1:0]
-      : error_shifted < ErrorMin ? ErrorMin[WordWidth-1:0] : error_shifted[WordWidth-1:0];
+  assign error = error_shifted > ErrorMax ? WordWidth'(ErrorMax)
+      : error_shifted < ErrorMin ? WordWidth'(ErrorMin) : WordWidth'(error_shifted);
 
   // TDR scan, one lane per slot, compared the cycle after its head is selected
   assign tdr_pass = in_pass && plan == PassTdr;
   assign best_lag = sum_q[0][WordWidth-1:CoefWidth];
-  assign best_amplitude = sum_q[0][CoefWidth-1:0];
+  assign best_amplitude = $signed(sum_q[0][CoefWidth-1:0]);
   assign tdr_tap = {tdr_lane, head_q - 1'b1};
-  assign tdr_value = lane_rsp_i.acc0[CoefWidth-1:0];
-  assign tdr_abs_value = tdr_value[CoefWidth-1] ? -tdr_value : tdr_value;
-  assign tdr_abs_best = best_amplitude[CoefWidth-1] ? -best_amplitude : best_amplitude;
+  assign tdr_value = $signed(lane_rsp_i.acc0[CoefWidth-1:0]);
+  assign tdr_abs_value = $unsigned(tdr_value[CoefWidth-1] ? -tdr_value : tdr_value);
+  assign tdr_abs_best = $unsigned(best_amplitude[CoefWidth-1] ? -best_amplitude : best_amplitude);
   assign tdr_replace = tdr_check_q && tdr_tap >= cfg_i.tdr_start
       && (best_lag == NoLag || tdr_abs_value > tdr_abs_best);
   assign tdr_last = tdr_check_q && tdr_tap == 8'(NumEcTaps - 1);
@@ -465,8 +466,7 @@ module hek_ecctl
   end
 
   assign coef_rsp_o.valid = read_capture_q;
-  assign coef_rsp_o.data = read_target_q ? lane_rsp_i.acc1[CoefWidth-1:0]
-      : lane_rsp_i.acc0[CoefWidth-1:0];
+  assign coef_rsp_o.data  = CoefWidth'(read_target_q ? lane_rsp_i.acc1 : lane_rsp_i.acc0);
 
   // lane command
   always_comb begin
@@ -509,8 +509,8 @@ module hek_ecctl
   assign status_o.tdr_amplitude = tdr_amplitude_q;
 
   assign dc_seed_o.valid = status_o.loaded;
-  assign dc_seed_o.value = seed_wide > SeedMax ? SeedMax[DcWidth-1:0]
-      : seed_wide < SeedMin ? SeedMin[DcWidth-1:0] : seed_wide[DcWidth-1:0];
+  assign dc_seed_o.value = seed_wide > SeedMax ? DcWidth'(SeedMax)
+      : seed_wide < SeedMin ? DcWidth'(SeedMin) : DcWidth'(seed_wide);
 
   // assertions
   `HEK_ASSERT(a_sum_no_wrap, sum_en && !seed_step |-> (sum_total <= SumMax && sum_total >= SumMin))

@@ -23,7 +23,7 @@ module hek_lanes
   localparam logic signed [AccWidth:0] AccMax = (AccWidth + 1)'((1 << (AccWidth - 1)) - 1);
   localparam logic signed [AccWidth:0] AccMin = -(AccWidth + 1)'(1 << (AccWidth - 1));
 
-  logic [WordWidth-1:0] bank_q[NumLanes][BankDepth];
+  logic signed [WordWidth-1:0] bank_q[NumLanes][BankDepth];
   logic signed [TreeWidth-1:0] term[NumLanes];
   logic [NumLanes-1:0] borrow;
   logic signed [TreeWidth-1:0] tree_sum;
@@ -31,6 +31,8 @@ module hek_lanes
   logic signed [AccWidth:0] acc_next;
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    localparam int unsigned LaneIndex = lane;
+
     logic signed [WordWidth-1:0] head;
     logic signed [WordWidth-1:0] base;
     logic signed [WordWidth-1:0] addend;
@@ -50,17 +52,17 @@ module hek_lanes
     assign active = lane_cmd_i.alu_op == AluLoad
         || (lane_cmd_i.alu_op != AluHold && symbol != 2'sd0);
     assign negate = active && symbol == -2'sd1 && lane_cmd_i.alu_op != AluLoad;
-    assign base = lane_cmd_i.alu_op == AluFirst ? '0 : head;
-    assign addend = active ? (lane_cmd_i.operand ^ {WordWidth{negate}}) : '0;
-    assign sum = SumWidth'(base) + SumWidth'(addend) + SumWidth'(negate);
-    assign wide = lane_cmd_i.alu_op == AluLoad ? {sum, 1'b0} : WideWidth'(sum);
-    assign tail = wide > WordMax ? WordMax[WordWidth-1:0]
-        : wide < WordMin ? WordMin[WordWidth-1:0] : wide[WordWidth-1:0];
+    assign base = lane_cmd_i.alu_op == AluFirst ? WordWidth'(0) : head;
+    assign addend = active ? (lane_cmd_i.operand ^ $signed({WordWidth{negate}})) : WordWidth'(0);
+    assign sum = SumWidth'(base) + SumWidth'(addend) + $signed(SumWidth'(negate));
+    assign wide = lane_cmd_i.alu_op == AluLoad ? $signed({sum, 1'b0}) : WideWidth'(sum);
+    assign tail = wide > WordMax ? WordWidth'(WordMax)
+        : wide < WordMin ? WordWidth'(WordMin) : WordWidth'(wide);
 
     // bank
     always_ff @(posedge clk_i) begin
       if (lane_cmd_i.shift) begin
-        for (int word = 0; word < BankDepth - 1; word++) begin
+        for (int unsigned word = 0; word < BankDepth - 1; word++) begin
           bank_q[lane][word] <= bank_q[lane][word+1];
         end
         bank_q[lane][BankDepth-1] <= tail;
@@ -69,11 +71,11 @@ module hek_lanes
 
     // tree input, negated as ones' complement with the +1 counted in borrow
     assign pick = (lane_cmd_i.tree_op == TreeProduct && symbol != 2'sd0)
-        || (lane_cmd_i.tree_op == TreeSelect && lane_cmd_i.lane == LaneIndexWidth'(lane));
+        || (lane_cmd_i.tree_op == TreeSelect && lane_cmd_i.lane == LaneIndexWidth'(LaneIndex));
     assign flip = lane_cmd_i.tree_op == TreeProduct && symbol == -2'sd1;
     assign term[lane] = pick ? TreeWidth'($signed(
         head[WordWidth-1:HeadLsb] ^ {CoefWidth{flip}}
-    )) : '0;
+    )) : TreeWidth'(0);
     assign borrow[lane] = pick && flip;
 
     `HEK_ASSERT(a_word_no_wrap,
@@ -83,8 +85,8 @@ module hek_lanes
   // reduction tree
   always_comb begin
     tree_sum = '0;
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      tree_sum = tree_sum + term[lane] + TreeWidth'(borrow[lane]);
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      tree_sum = tree_sum + term[lane] + $signed(TreeWidth'(borrow[lane]));
     end
   end
 
@@ -97,7 +99,7 @@ module hek_lanes
       acc_q[0] <= '0;
       acc_q[1] <= '0;
     end else if (lane_cmd_i.tree_op != TreeOff) begin
-      acc_q[lane_cmd_i.acc_phase] <= acc_next[AccWidth-1:0];
+      acc_q[lane_cmd_i.acc_phase] <= AccWidth'(acc_next);
     end
   end
 
@@ -106,7 +108,8 @@ module hek_lanes
 
   assign echo_o.valid = lane_cmd_i.echo_valid;
   assign echo_o.phase = lane_cmd_i.echo_phase;
-  assign echo_o.value = lane_cmd_i.echo_zero ? '0 : EstWidth'(acc_q[lane_cmd_i.echo_phase]);
+  assign echo_o.value = lane_cmd_i.echo_zero ? EstWidth'(0)
+      : EstWidth'(acc_q[lane_cmd_i.echo_phase]);
 
   // The accumulator holds at most 96 heads of 20 bits, which is exact in 27 bits.
   `HEK_ASSERT(a_acc_no_wrap, lane_cmd_i.tree_op != TreeOff && !$isunknown(acc_next)

@@ -77,9 +77,9 @@ package hek_pkg;
   } hek_cause_e;
 
   typedef enum logic [1:0] {
-    BankEc = 2'd0,
-    BankFfe = 2'd1,
-    BankDfe = 2'd2,
+    BankEc   = 2'd0,
+    BankFfe  = 2'd1,
+    BankDfe  = 2'd2,
     BankNone = 2'd3
   } hek_bank_e;
 
@@ -171,11 +171,6 @@ package hek_pkg;
     logic good;
     logic loss;
   } hek_eq_status_t;
-
-  typedef struct packed {
-    logic valid;
-    logic dir;
-  } hek_step_t;
 
   // EC status, from hek_ecctl to hek_probe and hek_regs
   typedef struct packed {
@@ -310,40 +305,40 @@ package hek_pkg;
   localparam hek_gears_t DfeGearsReset = '{g2: 8'h06, g1: 8'hC4, g0: 8'hA2};
 
   localparam hek_cfg_t CfgReset = '{
-    role: 1'b0,
-    ec_freeze: 1'b0,
-    ffe_freeze: 1'b0,
-    dfe_freeze: 1'b0,
-    timing_freeze: 1'b0,
-    conv_latency: 3'd1,
-    ffe_main: 4'd3,
-    retries: 2'd3,
-    tdr_start: 8'd8,
-    quiet_thr: 16'd16,
-    quiet_blocks: 8'd8,
-    quiet_timeout: 8'd64,
-    resid_thr: 16'd64,
-    settle_exp: 4'd10,
-    check_shift: 4'd7,
-    clip_limit: 16'd16,
-    conv_timeout: 8'd48,
-    hold_exp: 4'd10,
-    act_min: 8'd64,
-    data_thr: 16'd4096,
-    loss_thr: 16'd16384,
-    backoff_seed: 16'hACE1,
-    backoff_width: 3'd4,
-    backoff_unit: 8'd64,
-    ec_gears: EcGearsReset,
-    ffe_gears: FfeGearsReset,
-    dfe_gears: DfeGearsReset,
-    kp_shift: 4'd3,
-    ki_shift: 4'd13,
-    agc_init: 6'd16,
-    agc_blocks: 8'd64,
-    agc_target: 10'd500,
-    pn_seed: 15'h7FFF,
-    dc_shift: 4'd14
+      role: 1'b0,
+      ec_freeze: 1'b0,
+      ffe_freeze: 1'b0,
+      dfe_freeze: 1'b0,
+      timing_freeze: 1'b0,
+      conv_latency: 3'd1,
+      ffe_main: 4'd3,
+      retries: 2'd3,
+      tdr_start: 8'd8,
+      quiet_thr: 16'd16,
+      quiet_blocks: 8'd8,
+      quiet_timeout: 8'd64,
+      resid_thr: 16'd64,
+      settle_exp: 4'd10,
+      check_shift: 4'd7,
+      clip_limit: 16'd16,
+      conv_timeout: 8'd48,
+      hold_exp: 4'd10,
+      act_min: 8'd64,
+      data_thr: 16'd4096,
+      loss_thr: 16'd16384,
+      backoff_seed: 16'hACE1,
+      backoff_width: 3'd4,
+      backoff_unit: 8'd64,
+      ec_gears: EcGearsReset,
+      ffe_gears: FfeGearsReset,
+      dfe_gears: DfeGearsReset,
+      kp_shift: 4'd3,
+      ki_shift: 4'd13,
+      agc_init: 6'd16,
+      agc_blocks: 8'd64,
+      agc_target: 10'd500,
+      pn_seed: 15'h7FFF,
+      dc_shift: 4'd14
   };
 
   // gear of a pair counted from the first CONVERGE slot
