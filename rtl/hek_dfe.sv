@@ -37,6 +37,7 @@ module hek_dfe
   localparam int unsigned WrapWord = BankDepth - unsigned'(UpdateLead);
 
   localparam int unsigned SumWidth = 22;
+  localparam int unsigned SlaveHoldSymbols = 1024;
   localparam int signed SumBound = NumDfeTaps * (2 ** (DfeWordWidth - 1));
   localparam int unsigned QuotientShift = 4;
   localparam int unsigned StepWidth = 9;
@@ -153,6 +154,7 @@ module hek_dfe
   logic [3:0] step_shift;
   logic [3:0] step_shift_q;
   logic [StepWidth-1:0] step;
+  logic slave_hold;
   dfe_wide_t step_wide;
 
   // MSE and activity
@@ -312,6 +314,7 @@ module hek_dfe
   // gear bounds of the spec's "m - m_c < end" rule are compared with <=.
 
   assign age = {age_high_q, age_low_q};
+  assign slave_hold = ctl_i.role && age <= GearAgeWidth'(SlaveHoldSymbols);
   assign gear_end0 = GearAgeWidth'(1'b1) << cfg_i.dfe_gears.g0.dur;
   assign gear_end1 = gear_end0 + (GearAgeWidth'(1'b1) << cfg_i.dfe_gears.g1.dur);
 
@@ -325,13 +328,14 @@ module hek_dfe
     end
   end
 
-  // One gear serves a whole pass, taken when the pass starts. A frozen pass uses the
-  // largest shift, whose step is zero.
+  // One gear serves a whole pass, taken when the pass starts. A frozen pass, and in slave
+  // mode a pass driven by one of the first 1024 errors, uses the largest shift, whose step
+  // is zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_shift_q <= '1;
     end else if (start_update) begin
-      step_shift_q <= cfg_i.dfe_freeze ? '1 : step_shift;
+      step_shift_q <= cfg_i.dfe_freeze || slave_hold ? '1 : step_shift;
     end
   end
 

@@ -24,6 +24,7 @@ module hek_ffe
   localparam int unsigned HeadWidth = $clog2(BankWords);
   localparam int unsigned TapIndexWidth = $clog2(NumFfeTaps);
   localparam int unsigned LmsLag = 2;
+  localparam int unsigned SlaveHoldSymbols = 1024;
   localparam int unsigned HistDepth = BankWords + LmsLag;
   localparam int unsigned ProductWidth = EqWidth + FfeCoefWidth;
   localparam int unsigned PairWidth = ProductWidth + 1;
@@ -125,8 +126,11 @@ module hek_ffe
   logic [GearAgeWidth-1:0] lms_age;
   logic multiply_live;
   logic update_live;
+  logic slave_hold;
 
   assign lms_age = age_q - GearAgeWidth'(LmsLag);
+  // in slave mode the errors of the first 1024 symbols leave the taps alone
+  assign slave_hold = ctl_i.role && age_q < GearAgeWidth'(SlaveHoldSymbols + LmsLag);
   assign multiply_live = age_q >= GearAgeWidth'(head_q);
   assign update_live = age_q >= GearAgeWidth'(head_q) + GearAgeWidth'(LmsLag);
 
@@ -194,7 +198,7 @@ module hek_ffe
       update_sign_q  <= '0;
       update_shift_q <= '0;
     end else if (insert) begin
-      update_sign_q  <= cfg_i.ffe_freeze ? '0 : err_head;
+      update_sign_q  <= cfg_i.ffe_freeze || slave_hold ? '0 : err_head;
       update_shift_q <= gear_shift(cfg_i.ffe_gears, lms_age);
     end
   end

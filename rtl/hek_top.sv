@@ -6,43 +6,43 @@
 module hek_top
   import hek_pkg::*;
 (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // ADC
-  input  logic                adc_strobe_i,
-  input  logic [AdcWidth-1:0] adc_data_i,
+    // ADC
+    input logic                adc_strobe_i,
+    input logic [AdcWidth-1:0] adc_data_i,
 
-  // DAC
-  output logic                dac_strobe_o,
-  output logic [1:0]          dac_symbol_o,
+    // DAC
+    output logic       dac_strobe_o,
+    output logic [1:0] dac_symbol_o,
 
-  // PCS
-  output logic                pcs_tx_req_o,
-  input  logic [1:0]          pcs_tx_symbol_i,
-  output logic                pcs_rx_valid_o,
-  output logic [1:0]          pcs_rx_symbol_o,
+    // PCS
+    output logic       pcs_tx_req_o,
+    input  logic [1:0] pcs_tx_symbol_i,
+    output logic       pcs_rx_valid_o,
+    output logic [1:0] pcs_rx_symbol_o,
 
-  // phase interpolator
-  output logic                pi_step_o,
-  output logic                pi_dir_o,
+    // phase interpolator
+    output logic pi_step_o,
+    output logic pi_dir_o,
 
-  // APB3
-  input  logic                psel_i,
-  input  logic                penable_i,
-  input  logic                pwrite_i,
-  input  logic [7:0]          paddr_i,
-  input  logic [31:0]         pwdata_i,
-  output logic [31:0]         prdata_o,
-  output logic                pready_o,
-  output logic                pslverr_o,
+    // APB3
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [ 7:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
 
-  output logic                irq_o
+    output logic irq_o
 );
 
   `include "hek_assert.svh"
 
-  hek_cfg_t cfg;
+hek_cfg_t cfg;
   hek_cmd_t cmd;
   hek_slot_t slot;
   hek_ctl_t ctl;
@@ -75,131 +75,131 @@ module hek_top
   assign ec_loaded = ec_status.loaded;
 
   hek_probe u_probe (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .adc_strobe_i   (adc_strobe_i),
-    .cfg_i          (cfg),
-    .cmd_i          (cmd),
-    .energy_i       (energy),
-    .ec_status_i    (ec_status),
-    .eq_status_i    (eq_status),
-    .pcs_tx_symbol_i(pcs_tx_symbol_i),
-    .slot_o         (slot),
-    .ctl_o          (ctl),
-    .tx_o           (tx),
-    .dac_strobe_o   (dac_strobe_o),
-    .dac_symbol_o   (dac_symbol_o),
-    .pcs_tx_req_o   (pcs_tx_req_o),
-    .status_o       (train_status),
-    .events_o       (probe_events)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .adc_strobe_i   (adc_strobe_i),
+      .cfg_i          (cfg),
+      .cmd_i          (cmd),
+      .energy_i       (energy),
+      .ec_status_i    (ec_status),
+      .eq_status_i    (eq_status),
+      .pcs_tx_symbol_i(pcs_tx_symbol_i),
+      .slot_o         (slot),
+      .ctl_o          (ctl),
+      .tx_o           (tx),
+      .dac_strobe_o   (dac_strobe_o),
+      .dac_symbol_o   (dac_symbol_o),
+      .pcs_tx_req_o   (pcs_tx_req_o),
+      .status_o       (train_status),
+      .events_o       (probe_events)
   );
 
   hek_rxfront u_rxfront (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .adc_strobe_i(adc_strobe_i),
-    .adc_data_i  (adc_data_i),
-    .slot_i      (slot),
-    .ctl_i       (ctl),
-    .cfg_i       (cfg),
-    .echo_i      (echo),
-    .dc_seed_i   (dc_seed),
-    .sample_o    (sample),
-    .resid_o     (residual),
-    .eq_o        (eq_in),
-    .energy_o    (energy),
-    .agc_code_o  (agc_code),
-    .dc_o        (dc)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .adc_strobe_i(adc_strobe_i),
+      .adc_data_i  ($signed(adc_data_i)),
+      .slot_i      (slot),
+      .ctl_i       (ctl),
+      .cfg_i       (cfg),
+      .echo_i      (echo),
+      .dc_seed_i   (dc_seed),
+      .sample_o    (sample),
+      .resid_o     (residual),
+      .eq_o        (eq_in),
+      .energy_o    (energy),
+      .agc_code_o  (agc_code),
+      .dc_o        (dc)
   );
 
   hek_ecctl u_ecctl (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .slot_i     (slot),
-    .ctl_i      (ctl),
-    .cfg_i      (cfg),
-    .tx_i       (tx),
-    .sample_i   (sample),
-    .resid_i    (residual),
-    .coef_req_i (coef_req),
-    .lane_rsp_i (lane_rsp),
-    .lane_cmd_o (lane_cmd),
-    .status_o   (ec_status),
-    .dc_seed_o  (dc_seed),
-    .coef_rsp_o (ec_coef)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .slot_i    (slot),
+      .ctl_i     (ctl),
+      .cfg_i     (cfg),
+      .tx_i      (tx),
+      .sample_i  (sample),
+      .resid_i   (residual),
+      .coef_req_i(coef_req),
+      .lane_rsp_i(lane_rsp),
+      .lane_cmd_o(lane_cmd),
+      .status_o  (ec_status),
+      .dc_seed_o (dc_seed),
+      .coef_rsp_o(ec_coef)
   );
 
   hek_lanes u_lanes (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lane_cmd_i(lane_cmd),
-    .lane_rsp_o(lane_rsp),
-    .echo_o    (echo)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .lane_cmd_i(lane_cmd),
+      .lane_rsp_o(lane_rsp),
+      .echo_o    (echo)
   );
 
   hek_ffe u_ffe (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .ctl_i     (ctl),
-    .cfg_i     (cfg),
-    .eq_i      (eq_in),
-    .slicer_i  (slicer),
-    .coef_req_i(coef_req),
-    .ffe_o     (ffe_out),
-    .coef_rsp_o(ffe_coef)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ctl_i     (ctl),
+      .cfg_i     (cfg),
+      .eq_i      (eq_in),
+      .slicer_i  (slicer),
+      .coef_req_i(coef_req),
+      .ffe_o     (ffe_out),
+      .coef_rsp_o(ffe_coef)
   );
 
   hek_dfe u_dfe (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .ctl_i          (ctl),
-    .cfg_i          (cfg),
-    .ffe_i          (ffe_out),
-    .coef_req_i     (coef_req),
-    .slicer_o       (slicer),
-    .eq_status_o    (eq_status),
-    .mse_o          (mse),
-    .pcs_rx_valid_o (pcs_rx_valid_o),
-    .pcs_rx_symbol_o(pcs_rx_symbol_o),
-    .coef_rsp_o     (dfe_coef)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctl_i          (ctl),
+      .cfg_i          (cfg),
+      .ffe_i          (ffe_out),
+      .coef_req_i     (coef_req),
+      .slicer_o       (slicer),
+      .eq_status_o    (eq_status),
+      .mse_o          (mse),
+      .pcs_rx_valid_o (pcs_rx_valid_o),
+      .pcs_rx_symbol_o(pcs_rx_symbol_o),
+      .coef_rsp_o     (dfe_coef)
   );
 
   hek_timing u_timing (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .slot_i   (slot),
-    .ctl_i    (ctl),
-    .cfg_i    (cfg),
-    .cmd_i    (cmd),
-    .slicer_i (slicer),
-    .pi_step_o(pi_step_o),
-    .pi_dir_o (pi_dir_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .slot_i   (slot),
+      .ctl_i    (ctl),
+      .cfg_i    (cfg),
+      .cmd_i    (cmd),
+      .eq_i     (eq_in),
+      .pi_step_o(pi_step_o),
+      .pi_dir_o (pi_dir_o)
   );
 
   hek_regs u_regs (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .psel_i        (psel_i),
-    .penable_i     (penable_i),
-    .pwrite_i      (pwrite_i),
-    .paddr_i       (paddr_i),
-    .pwdata_i      (pwdata_i),
-    .prdata_o      (prdata_o),
-    .pready_o      (pready_o),
-    .pslverr_o     (pslverr_o),
-    .train_status_i(train_status),
-    .probe_events_i(probe_events),
-    .ec_status_i   (ec_status),
-    .agc_code_i    (agc_code),
-    .dc_i          (dc),
-    .mse_i         (mse),
-    .ec_coef_i     (ec_coef),
-    .ffe_coef_i    (ffe_coef),
-    .dfe_coef_i    (dfe_coef),
-    .cfg_o         (cfg),
-    .cmd_o         (cmd),
-    .coef_req_o    (coef_req),
-    .irq_o         (irq_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .prdata_o      (prdata_o),
+      .pready_o      (pready_o),
+      .pslverr_o     (pslverr_o),
+      .train_status_i(train_status),
+      .probe_events_i(probe_events),
+      .ec_status_i   (ec_status),
+      .agc_code_i    (agc_code),
+      .dc_i          (dc),
+      .mse_i         (mse),
+      .ec_coef_i     (ec_coef),
+      .ffe_coef_i    (ffe_coef),
+      .dfe_coef_i    (dfe_coef),
+      .cfg_o         (cfg),
+      .cmd_o         (cmd),
+      .coef_req_o    (coef_req),
+      .irq_o         (irq_o)
   );
 
   `HEK_ASSERT_KNOWN(a_dac_known, {dac_strobe_o, dac_symbol_o})

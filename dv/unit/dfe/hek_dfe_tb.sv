@@ -11,6 +11,7 @@ module hek_dfe_tb;
   localparam int RunningBound = 18;
   localparam int StoppedBound = 16;
   localparam int DrainCycles = 12;
+  localparam int SlaveHold = 1024;
 
   // clock and reset
   logic clk;
@@ -104,6 +105,8 @@ module hek_dfe_tb;
     bit act_active;
     longint saturations;
     longint q_saturations;
+    bit slave;  // in slave mode the errors of the first 1024 symbols make no update
+    longint held;
 
     static function int sat(longint value, int bits);
       longint high = (longint'(1) << (bits - 1)) - 1;
@@ -135,7 +138,8 @@ module hek_dfe_tb;
       return (index < 0) ? 0 : d_of[index];
     endfunction
 
-    function void start();
+    function void start(bit role);
+      slave = role;
       for (int i = 1; i <= NumTaps; i++) b[i] = 0;
       age = 0;
       mse = (1 << 20) - 1;
@@ -146,7 +150,7 @@ module hek_dfe_tb;
     // the update driven by err[k], with the configuration in force for it
     function void apply_update(ref int taps[1:NumTaps], input int k);
       int step;
-      if (k < 0 || cfg_of[k+1].freeze) return;
+      if (k < 0 || cfg_of[k+1].freeze || (slave && k < SlaveHold)) return;
       step = gear_step(cfg_of[k+1].gears, k);
       for (int i = 1; i <= NumTaps; i++) begin
         int next = sat(longint'(taps[i]) + sgn(err_of[k]) * hist(k - i) * step, 16);
@@ -186,6 +190,7 @@ module hek_dfe_tb;
       s.mse  = mse;
       s.good = (mse < data_thr) && act_active;
       s.loss = (mse > loss_thr) || (window_end && !act_active);
+      if (slave && age >= 2 && age - 2 < SlaveHold && err_of[age-2] != 0) held++;
       apply_update(b, age - 2);
       age++;
       return s;
@@ -218,6 +223,7 @@ module hek_dfe_tb;
 
   hek_cfg_t cfg_next;
   hek_phase_e phase_next;
+  logic role_next;
   int next_symbol_cycle;
   bit stream_on;
   bit data_pairs;
@@ -391,7 +397,8 @@ module hek_dfe_tb;
     phase_next = PhConverge;
     ctl.phase = PhConverge;
     ctl.converge_start = 1'b1;
-    model.start();
+    ctl.role = role_next;
+    model.start(role_next);
     #1;
     check_outputs();
     next_symbol_cycle = int'(cyc) + rand_range(12, 30);
@@ -442,7 +449,7 @@ module hek_dfe_tb;
     cyc++;
     rst_n = 1'b1;
     drive_idle();
-    model.start();
+    model.start(ctl.role);
     last_symbol_cycle = -100;
     // a readback in the first cycle after reset sees the taps zeroed by the clear pass
     request_readback(rand_range(0, NumTaps - 1), BankDfe);
@@ -468,7 +475,8 @@ module hek_dfe_tb;
     ctl.phase = PhIdle;
     phase_next = PhIdle;
     drive_idle();
-    model.start();
+    role_next = 1'b0;
+    model.start(1'b0);
     last_symbol_cycle = -100;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -501,9 +509,10 @@ module hek_dfe_tb;
     run_symbols(2);
     stop_stream(PhIdle, 60);
 
-    // a second start, saturating taps and then the slicer
+    // a second start in slave mode, saturating taps and then the slicer
     cfg_next = CfgReset;
     cfg_next.dfe_gears = '{g2: 8'h00, g1: 8'h00, g0: 8'hF0};
+    role_next = 1'b1;
     converge_start();
     data_pairs = 0;
     for (int i = 1; i <= NumTaps; i++) tap_sign[i] = (i % 2 == 1) ? 1 : -1;
@@ -517,6 +526,8 @@ module hek_dfe_tb;
     cfg_next.dfe_freeze = 1'b0;
     z_mode = 0;
     run_symbols(600);
+
+    role_next = 1'b0;
 
     // strobes stop in CONVERGE, then the phase machine gives up
     stop_stream(PhConverge, 40);
@@ -536,6 +547,7 @@ module hek_dfe_tb;
       cfg_next.act_min = 8'(rand_range(0, 255));
       cfg_next.data_thr = 16'(rand_range(0, 65535));
       cfg_next.loss_thr = 16'(rand_range(0, 65535));
+      role_next = round == 2;
       converge_start();
       z_mode = rand_range(0, 1);
       data_pairs = 1;
@@ -550,6 +562,7 @@ module hek_dfe_tb;
     check(readbacks > 100 && read_during_pass, "readbacks seen");
     check(model.saturations > 0 && model.q_saturations > 0, "saturation reached in the model");
     check(pcs_seen > 1000, "decisions delivered");
+    check(model.held > 1000, "errors held in slave mode");
     $display(
         "hek_dfe_tb: %0d symbols, %0d decisions, %0d readbacks, %0d tap and %0d slicer saturations",
         symbols_sent, pcs_seen, readbacks, model.saturations, model.q_saturations);

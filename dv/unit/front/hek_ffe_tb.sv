@@ -7,6 +7,7 @@ module hek_ffe_tb;
   localparam int unsigned MaxSymbols = 4096;
   localparam int unsigned RunningBound = 2 * (PairGapMax + 1);
   localparam int unsigned StoppedBound = 20;
+  localparam int SlaveHold = 1024;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -50,6 +51,9 @@ module hek_ffe_tb;
   int updates = 0;
   bit monitor_on = 1'b0;
   bit err_mode_const = 1'b0;
+  bit slave_run = 1'b0;
+  int held_updates = 0;
+  int updates_after_hold = 0;
   longint cycle = 0;
   longint insert_cycle = 0;
 
@@ -97,11 +101,16 @@ module hek_ffe_tb;
     return sat(sum >>> 12, FfeOutWidth);
   endfunction
 
+  // in slave mode the errors of the first 1024 symbols make no update
+  function automatic bit slave_held(int k);
+    return slave_run && k < SlaveHold;
+  endfunction
+
   // the words after the update driven by err[k]
   function automatic void updated_taps(int k, ref longint next[NumFfeTaps]);
     int shift = gear_of(gears_hist[k+2], longint'(k));
     for (int i = 0; i < NumFfeTaps; i++) begin
-      if (k >= 0 && !freeze_hist[k+2]) begin
+      if (k >= 0 && !freeze_hist[k+2] && !slave_held(k)) begin
         next[i] = sat(
             next[i] - sign_of(
                 err_hist[k]
@@ -165,8 +174,10 @@ module hek_ffe_tb;
         end
         next = taps;
         updated_taps(m - 2, next);
+        if (m >= 2 && slave_held(m - 2) && err_hist[m-2] != 0) held_updates++;
         for (int i = 0; i < NumFfeTaps; i++) begin
           if (next[i] != taps[i]) updates++;
+          if (next[i] != taps[i] && slave_run) updates_after_hold++;
           if (next[i] != taps[i] && next[i] == 524287) saturated_high++;
           if (next[i] != taps[i] && next[i] == -524288) saturated_low++;
           taps[i] = next[i];
@@ -268,9 +279,11 @@ module hek_ffe_tb;
     @(posedge clk);
   endtask
 
-  task automatic converge(int main_tap);
+  task automatic converge(int main_tap, bit slave = 1'b0);
     @(posedge clk);
     #1;
+    slave_run = slave;
+    ctl.role = slave;
     cfg.ffe_main = 4'(main_tap);
     ctl.phase = PhConverge;
     ctl.converge_start = 1'b1;
@@ -362,13 +375,26 @@ module hek_ffe_tb;
     repeat (30) @(posedge clk);
     stop_and_read();
 
+    // run 4: slave mode, where the first 1024 errors are held off the taps
+    cfg = CfgReset;
+    converge(int'($urandom_range(NumFfeTaps - 1)), 1'b1);
+    fork
+      drive_symbols(1300, 1'b0, -1);
+      for (int k = 0; k < 6; k++) begin
+        repeat (1500 + int'($urandom_range(1000))) @(posedge clk);
+        read_tap(int'($urandom_range(NumFfeTaps - 1)), RunningBound);
+      end
+    join
+    repeat (30) @(posedge clk);
+    stop_and_read();
+
     repeat (20) @(posedge clk);
     if (symbols_seen != symbols_driven) begin
       $error("%0d symbols driven, %0d outputs", symbols_driven, symbols_seen);
       errors++;
     end
     if (saturated_high == 0 || saturated_low == 0 || saturated_z == 0 || checked_reads < 25
-        || updates == 0) begin
+        || updates == 0 || held_updates < 500 || updates_after_hold == 0) begin
       $error(
           "too little covered: %0d and %0d taps saturated, %0d z saturated, %0d reads, %0d updates",
           saturated_high, saturated_low, saturated_z, checked_reads, updates);
@@ -377,6 +403,8 @@ module hek_ffe_tb;
     $display(
         "hek_ffe_tb: %0d z, %0d reads, %0d updates, %0d and %0d taps saturated, %0d z saturated",
         checked_z, checked_reads, updates, saturated_high, saturated_low, saturated_z);
+    $display("hek_ffe_tb: slave mode, %0d errors held, %0d tap changes after the hold",
+             held_updates, updates_after_hold);
     if (errors == 0) $display("hek_ffe_tb: PASS");
     else $fatal(1, "hek_ffe_tb: FAIL with %0d errors", errors);
     $finish;
