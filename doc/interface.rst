@@ -451,7 +451,8 @@ a = r[m-1][0], b = r[m-1][1] and c = r[m][0] (r taken as 0 before m_c):
     integ = sat22(integ + u)
     pacc = sat32(pacc + (u <<< (KI_SHIFT - KP_SHIFT)) + integ)
 
-where a ``KP_SHIFT`` above ``KI_SHIFT`` counts as equal to it. When
+where a ``KP_SHIFT`` above ``KI_SHIFT`` counts as equal to it. The gains and
+``TIMING_FREEZE`` for symbol m are those in force at the phase-1 strobe of pair m. When
 pacc >= 2^(14 + KI_SHIFT), 2^(14 + KI_SHIFT) is subtracted and a step later
 (``pi_dir_o`` = 0) falls due. When pacc <= -2^(14 + KI_SHIFT), it is added and a
 step earlier falls due. A loop step due from symbol m is issued in slot cycle 2 of
@@ -468,8 +469,9 @@ A write of ``HEK_STEP`` requests one manual step in either mode, which is issued
 slot cycle 2 of the first slot that starts at least two cycles after the write
 completes. A manual request written while one is pending replaces it, unless the
 write completes in the cycle the pending step is issued, in which case the new
-request waits for the next slot. When a manual step and a loop step fall due in the
-same slot, the manual step is issued and the loop's step is lost. At most one step
+request waits for the next slot. When a manual step is issued in a slot in which a
+loop step is due, the loop's step is lost. A loop step already due is issued even
+if a new CONVERGE begins before its slot. At most one step
 is issued per slot, and ``pi_dir_o`` holds its value until the next step.
 
 Phase machine
