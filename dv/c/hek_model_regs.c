@@ -89,7 +89,8 @@ static void coef_request(struct hek_model *m, uint32_t data) {
 }
 
 /* An FFE or DFE capture is certain within two slots while the equalizer runs
-   and within 16 cycles when it does not. We settle it at the later bound. */
+   and within 20 cycles when it does not. We settle it at the later bound, so a
+   read from 21 cycles after the write on must see it. */
 void hek_m_coef_cycle(struct hek_model *m) {
   long long age;
   int running;
@@ -97,7 +98,7 @@ void hek_m_coef_cycle(struct hek_model *m) {
   if (m->pair_closed) m->coef_slots++;
   age = m->cycle - m->coef_write_cycle;
   running = hek_m_eq_phase(m->phase);
-  if (age < 18 || (running && m->coef_slots < 3)) return;
+  if (age < 20 || (running && m->coef_slots < 3)) return;
   {
     int32_t value = coef_word(m, m->coef_bank, m->coef_index);
     uint32_t unsure = 0;

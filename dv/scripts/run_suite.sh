@@ -30,7 +30,7 @@ passed=0
 failed=0
 known_failed=0
 unlisted=0
-while read -r name cable ppm seed status _; do
+while read -r name cable ppm seed status reason; do
   tag="${name}_${cable}_${ppm}_${seed}"
   log="$logs/$tag.log"
   rc=$(cat "$logs/$tag.rc" 2>/dev/null || echo missing)
@@ -44,13 +44,13 @@ while read -r name cable ppm seed status _; do
     fi
   else
     failed=$((failed + 1))
-    reason=$(grep -m1 -E '^(MISMATCH|ERROR)|%Error|%Fatal|FATAL' "$log" 2>/dev/null || echo "exit $rc, no verdict")
+    cause=$(grep -m1 -E '^(MISMATCH|ERROR)|%Error|%Fatal|FATAL' "$log" 2>/dev/null || echo "exit $rc, no verdict")
     if [ "$status" = known ]; then
       known_failed=$((known_failed + 1))
-      echo "FAIL  $tag (listed known failure): $reason"
+      echo "FAIL  $tag (listed known failure: $reason): $cause"
     else
       unlisted=$((unlisted + 1))
-      echo "FAIL  $tag: $reason"
+      echo "FAIL  $tag: $cause"
     fi
   fi
 done < <(grep -v '^\s*#' "$suite" | awk 'NF >= 5')

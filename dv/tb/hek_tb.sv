@@ -151,6 +151,13 @@ module hek_tb;
     // debugging aid: count mismatches but run the test to its end
     if (!$value$plusargs("KEEP_GOING=%d", keep_going)) keep_going = 1'b0;
     if (!$value$plusargs("TAP_DUMP=%d", tap_dump)) tap_dump = 1'b0;
+    if (!$value$plusargs("TRACE_FIRST=%d", trace_first)) trace_first = -1;
+    if (!$value$plusargs("TRACE_LAST=%d", trace_last)) trace_last = -1;
+    // debugging aid: look past an assertion inside the block; never in the suite
+    if ($test$plusargs("RTL_ASSERT_OFF")) begin
+      $display("NOTE the block's own assertions are off");
+      $assertoff(0, dut);
+    end
     rng_seed(seed);
     $display("hek_tb: test %s cable %s ppm %0.1f seed %0d", test_name, cable_name, ppm, seed);
 

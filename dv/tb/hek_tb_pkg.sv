@@ -22,6 +22,7 @@ package hek_tb_pkg;
   import "DPI-C" function real hek_chan_far();
   import "DPI-C" function real hek_chan_offset();
   import "DPI-C" function int hek_chan_far_symbol(input longint k);
+  import "DPI-C" function int hek_chan_pi_steps();
   import "DPI-C" function real hek_chan_echo_tap(
     input int k,
     input int latency
@@ -55,6 +56,8 @@ package hek_tb_pkg;
   import "DPI-C" function int hek_model_tap(input int k);
   import "DPI-C" function longint hek_model_loaded_slot();
   import "DPI-C" function int hek_model_mse();
+  import "DPI-C" function int hek_model_ffe_tap(input int i);
+  import "DPI-C" function int hek_model_dfe_tap(input int i);
   import "DPI-C" function int hek_model_irq();
   import "DPI-C" function int hek_model_irq_status();
   import "DPI-C" function void hek_model_truth(input real echo);
@@ -138,6 +141,7 @@ package hek_tb_pkg;
   localparam int CtrlEcFreeze = 1;
   localparam int CtrlTimingFreeze = 4;
   localparam int CtrlLatencyShift = 8;
+  localparam int CtrlFfeMainShift = 12;
   localparam int CoefBankShift = 8;
   localparam int CoefValid = 31;
 

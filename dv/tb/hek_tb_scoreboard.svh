@@ -35,6 +35,10 @@ localparam int StreamLagCycles = 4000;
 localparam int ContextLines = 5;
 localparam int SyncLength = 48;
 
+// debugging aid: one line per cycle in the window trace_first..trace_last
+longint trace_first = -1;
+longint trace_last = -1;
+
 // model and DUT streams
 sb_item_t expected_q[SCount][$];
 sb_item_t observed_q[SCount][$];
@@ -82,6 +86,15 @@ real present_offset;
 bit present_truth;
 tb_sample_t sample_q[$];
 int resid_phase_errors;
+
+// The far end launches on a grid referenced to the block's phase-0 instants, set
+// again after reset and at every QUIET entry, like a slave locked to our clock.
+// Without this the reset length, or a pairing shifted by a strobe fault, would
+// decide which T/2 phase carries the far end's main tap (see cable_ffe_main).
+localparam real FarLeadSymbols = 0.05;
+bit far_align_pending;
+real far_phase_now;
+longint chan_instants;
 
 // strobe faults
 int extra_countdown;
@@ -201,6 +214,10 @@ function automatic void pop_model();
       item.c = c;
       item.cycle = cycle;
       item.slot = slot_now;
+      if (cycle >= trace_first && cycle <= trace_last) begin
+        $display("TRACE cycle %0d model %s index %0d (%0d, %0d, %0d)", cycle, stream_name(
+                 tb_stream_e'(s)), index, a, b, c);
+      end
       if (tb_stream_e'(s) == SEvent) begin
         if (a >= 0 && a < longint'(NumIrq)) model_events[int'(a)]++;
       end else begin
@@ -270,7 +287,10 @@ endfunction
 function automatic void track_slot();
   hek_phase_e phase;
   phase = hek_phase_e'(dut.phase);
-  if (phase == PhQuiet && prev_phase != PhQuiet) strobe_phase = 0;
+  if (phase == PhQuiet && prev_phase != PhQuiet) begin
+    strobe_phase = 0;
+    far_align_pending = 1'b1;
+  end
   if (pair_closed) begin
     if (slot_valid) begin
       last_slot_phase = slot_phase;
@@ -567,6 +587,19 @@ function automatic void observe_block();
   prev_phase = phase;
 endfunction
 
+// Move the far end's launch grid so that a launch falls FarLeadSymbols ahead of
+// the instant at ticks (T/320 units), by less than half a symbol.
+function automatic void far_align(real ticks);
+  real position;
+  real delta;
+  position = (ticks / 320.0 - far_phase_now) * (1.0 + 1.0e-6 * ppm);
+  delta = position - $floor(position) - FarLeadSymbols;
+  if (delta >= 0.5) delta -= 1.0;
+  if (delta < -0.5) delta += 1.0;
+  far_phase_now += delta;
+  hek_chan_config("far_phase", far_phase_now);
+endfunction
+
 // channel step and the strobe faults between the channel and the block
 function automatic void step_channel();
   int chan_strobe;
@@ -574,8 +607,19 @@ function automatic void step_channel();
   int strobe_out;
   int data_out;
   bit truth;
+  int steps_before;
+  steps_before = hek_chan_pi_steps();
   hek_chan_cycle(int'(dac_strobe), pam3_value(dac_symbol), int'(pi_step), int'(pi_dir), chan_strobe,
                  chan_data);
+  // instant i lies at 16 + 160 i ticks plus 5 ticks per net step
+  if (chan_strobe != 0) begin
+    if (far_align_pending && strobe_phase == 0 && strobes_on && glitch_request == GlitchNone &&
+        extra_countdown == 0 && early_countdown == 0 && !early_suppress) begin
+      far_align(16.0 + 160.0 * real'(chan_instants) + 5.0 * real'(steps_before));
+      far_align_pending = 1'b0;
+    end
+    chan_instants++;
+  end
   strobe_out = chan_strobe;
   data_out = chan_data;
   truth = chan_strobe != 0;
@@ -642,7 +686,30 @@ function automatic void step_pcs();
   end
 endfunction
 
+function automatic void trace_cycle();
+  longint value;
+  string  text;
+  if (cycle < trace_first || cycle > trace_last) return;
+  text = "";
+  if (dut.residual.valid) begin
+    value = longint'($signed(dut.residual.value));
+    text  = {text, $sformatf(" res p%0d %0d", dut.residual.phase, value)};
+  end
+  if (dut.eq_in.valid) begin
+    value = longint'($signed(dut.eq_in.value));
+    text  = {text, $sformatf(" eq p%0d %0d", dut.eq_in.phase, value)};
+  end
+  if (dac_strobe) text = {text, $sformatf(" dac %0d", pam3_value(dac_symbol))};
+  if (pcs_tx_req) text = {text, " txreq"};
+  if (pcs_rx_valid) text = {text, $sformatf(" rx %0d", pam3_value(pcs_rx_symbol))};
+  if (pi_step) text = {text, " step"};
+  $display("TRACE cycle %0d slot %0d.%0d phase %0d model %0d strobe %0d/%0d data %0d%s", cycle,
+           slot_now, slot_cycle, dut.phase, hek_model_phase(), adc_strobe, strobe_phase,
+           $signed(adc_data), text);
+endfunction
+
 function automatic void monitor_cycle();
+  trace_cycle();
   if (!rst_n) begin
     if (model_running || cycle == 0) begin
       hek_model_reset();
@@ -653,6 +720,7 @@ function automatic void monitor_cycle();
     if (cycle > 0) check_ports_in_reset();
     // the first strobe the block sees after reset is phase 0, for the channel too
     hek_chan_config("pair_restart", 0.0);
+    far_align_pending = 1'b1;
     apb_armed = 1'b0;
     strobe_phase = 0;
     pair_closed = 1'b0;

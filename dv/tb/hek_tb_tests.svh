@@ -25,11 +25,27 @@ always @(posedge clk) begin : far_end_manager
   end
 end
 
-task automatic begin_test(longint budget);
+// The far end reaches us on one T/2 phase, set by the cable, and the FFE's main
+// tap must sit on it until the block picks the phase itself. Odd taps take phase-0
+// samples, even taps phase-1 samples.
+function automatic int cable_ffe_main(string cable);
+  case (cable)
+    "short", "c_tail": return 4;
+    default: return 3;
+  endcase
+endfunction
+
+task automatic begin_test(longint budget, bit set_main_tap = 1'b1);
+  logic [31:0] value;
   cycle_budget = budget;
   repeat (4) @(posedge clk);
   rst_n <= 1'b1;
   repeat (2) @(posedge clk);
+  if (set_main_tap) begin
+    apb_read(addr_ctrl, value);
+    value[CtrlFfeMainShift+:4] = 4'(cable_ffe_main(cable_name));
+    apb_write(addr_ctrl, value);
+  end
 endtask
 
 task automatic expect_status(string where, int phase, int cause = -1, int retries_left = -1);
@@ -82,7 +98,7 @@ task automatic test_reset_apb();
   int collisions;
   bit expect_set;
   longint event_cycle;
-  begin_test(400_000);
+  begin_test(400_000, 1'b0);
 
   // reset values
   foreach (regs[i]) begin
@@ -292,14 +308,39 @@ endtask
 
 // 3. 9, 10 and 11-cycle slots from manual phase steps
 bit steps_on;
+int bursts_done;
 
+// one manual step, then wait until it is issued so that the next one is not merged
+task automatic step_once(int direction);
+  longint start;
+  apb_write(addr_step, 32'h1 | (32'(direction) << 1));
+  start = cycle;
+  while (!pi_step && cycle - start < 40) @(posedge clk);
+  tb_check(pi_step, "a manual step was not issued within 40 cycles");
+  @(posedge clk);
+endtask
+
+// A strobe moves to another cycle only when its instant crosses a clock edge,
+// about once in 6.4 steps, so single steps back and forth rarely change a slot.
+// Where the echo canceller is not loading, bursts of 7 to 13 steps one way and as
+// many back cross at least one edge each way, giving 9 and 11-cycle slots and
+// 4 and 6-cycle gaps while the net phase returns to zero.
 task automatic step_driver();
   int direction;
+  int length;
   direction = 0;
   while (steps_on) begin
     repeat (rng_range(40, 400)) @(posedge clk);
     if (!steps_on) break;
-    apb_write(addr_step, 32'h1 | (32'(direction) << 1));
+    if (dut.phase == PhQuiet || dut.phase == PhConverge || dut.phase == PhData) begin
+      length = rng_range(7, 13);
+      for (int leg = 0; leg < 2; leg++) begin
+        for (int i = 0; i < length; i++) step_once(leg == 0 ? direction : 1 - direction);
+      end
+      bursts_done++;
+    end else begin
+      step_once(direction);
+    end
     direction = 1 - direction;
   end
 endtask
@@ -324,9 +365,10 @@ task automatic test_slots();
   for (int gap = 4; gap <= 6; gap++) begin
     tb_check(gap_seen[gap] > 0, $sformatf("no %0d-cycle strobe gap seen", gap));
   end
-  $display("slots: filter slots of 9/10/11 cycles %0d/%0d/%0d, strobe gaps of 4/5/6 %0d/%0d/%0d",
-           pair_gap_filter[9], pair_gap_filter[10], pair_gap_filter[11], gap_seen[4], gap_seen[5],
-           gap_seen[6]);
+  $display(
+      "slots: %0d step bursts, filter slots of 9/10/11 cycles %0d/%0d/%0d, strobe gaps of 4/5/6 %0d/%0d/%0d",
+      bursts_done, pair_gap_filter[9], pair_gap_filter[10], pair_gap_filter[11], gap_seen[4],
+      gap_seen[5], gap_seen[6]);
   require_streams("slots", '{SPhase, SDac, SStep, SResid, SEqIn, SFfe, SSlicer});
 endtask
 
@@ -547,7 +589,61 @@ task automatic test_retries();
   require_streams("retries", '{SPhase, SDac, SResid});
 endtask
 
-// 9. ERLE after the load and after LMS, and the load slot
+// 9. ERLE after the load and after LMS, the load slot and the TDR result
+
+// the scan's pick from the channel's true taps: largest magnitude from start on, lowest tap on a tie
+function automatic int true_tdr_lag(int start, int latency);
+  int  best;
+  real best_value;
+  real value;
+  best = -1;
+  best_value = 0.0;
+  for (int k = start; k < NumEcTaps; k++) begin
+    value = hek_chan_echo_tap(k, latency);
+    if (best < 0 || (value < 0.0 ? -value : value) > (best_value < 0.0 ? -best_value : best_value))
+    begin
+      best = k;
+      best_value = value;
+    end
+  end
+  return best;
+endfunction
+
+// The scan must find the reflection the cable holds: its sign must match and the
+// true echo at the reported lag may fall short of the true peak by at most one LSB,
+// which allows a near-tie between two taps half a symbol apart to go either way.
+task automatic check_tdr(input int latency, input bit required);
+  logic [31:0] value;
+  int start;
+  int lag;
+  int true_lag;
+  real amplitude;
+  real truth_peak;
+  real truth_at_lag;
+  apb_read(addr_tdr_start, value);
+  start = int'(value[7:0]);
+  apb_read(addr_tdr, value);
+  lag = int'(value[7:0]);
+  amplitude = real'($signed(value[31:12])) / 256.0;
+  true_lag = true_tdr_lag(start, latency);
+  truth_peak = true_lag >= 0 ? hek_chan_echo_tap(true_lag, latency) : 0.0;
+  truth_at_lag = lag < NumEcTaps ? hek_chan_echo_tap(lag, latency) : 0.0;
+  $display(
+      "probe_init %s: TDR lag %0d (%0.1f symbols) amplitude %0.2f LSB, channel peak lag %0d amplitude %0.2f LSB (%0.2f LSB at the reported lag)",
+      cable_name, lag, real'(lag) / 2.0, amplitude, true_lag, truth_peak, truth_at_lag);
+  if (!required) return;
+  tb_check(lag < NumEcTaps, "the TDR scan found no reflection");
+  tb_check((amplitude < 0.0) == (truth_peak < 0.0) && amplitude != 0.0, $sformatf(
+           "TDR amplitude %0.2f LSB has the wrong sign for a true peak of %0.2f LSB",
+           amplitude,
+           truth_peak
+           ));
+  tb_check(
+      (truth_at_lag < 0.0 ? -truth_at_lag : truth_at_lag) >=
+               (truth_peak < 0.0 ? -truth_peak : truth_peak) - 1.0,
+      $sformatf("TDR lag %0d, the channel's reflection peaks at lag %0d", lag, true_lag));
+endtask
+
 task automatic test_probe_init();
   bit reached;
   longint first;
@@ -569,25 +665,28 @@ task automatic test_probe_init();
   erle_arm(0, first, first + 255);
   while (!erle[0].done && cycle < cycle_budget) @(posedge clk);
   ctrl_write(1'b0, 1'b0, latency);
+  tb_check(erle[0].done, "the initial ERLE window did not complete");
+  initial_db   = erle_db(0);
+  loaded_count = loaded_attempt_slot + 1;
+  $display("probe_init %s: initial ERLE %0.2f dB (model %0.2f, twin %0.2f) over pairs %0d..%0d",
+           cable_name, initial_db, erle[0].model_db, erle[0].twin_db, erle[0].first, erle[0].last);
+  $display("probe_init %s: coefficients loaded %0d slots after probe start (model slot %0d)",
+           cable_name, loaded_count, hek_model_loaded_slot());
+  tb_check(loaded_pulses == 1, $sformatf("%0d load pulses", loaded_pulses));
+  tb_check(loaded_count <= 33_000, "coefficients loaded later than 33,000 symbols");
+  tb_check(initial_db >= 45.0, "initial ERLE below 45 dB");
+  // the scan ended before the first filter slot, where the ERLE window began
+  check_tdr(latency, cable_name == "c1000_open" || cable_name == "c300_stub");
   wait_phase(PhConverge, 400_000, reached);
   tb_check(reached, "CONVERGE not reached");
   if (!reached) return;
   converge_slot = attempt_slot;
   erle_arm(1, converge_slot + 50_000, converge_slot + 50_000 + 4095);
   while (!erle[1].done && cycle < cycle_budget) @(posedge clk);
-  tb_check(erle[0].done && erle[1].done, "an ERLE window did not complete");
-  initial_db = erle_db(0);
+  tb_check(erle[1].done, "the ERLE window after LMS did not complete");
   lms_db = erle_db(1);
-  loaded_count = loaded_attempt_slot + 1;
-  $display("probe_init %s: initial ERLE %0.2f dB (model %0.2f, twin %0.2f) over pairs %0d..%0d",
-           cable_name, initial_db, erle[0].model_db, erle[0].twin_db, erle[0].first, erle[0].last);
-  $display("probe_init %s: coefficients loaded %0d slots after probe start (model slot %0d)",
-           cable_name, loaded_count, hek_model_loaded_slot());
   $display("probe_init %s: ERLE after 50,000 symbols of LMS %0.2f dB (model %0.2f, twin %0.2f)",
            cable_name, lms_db, erle[1].model_db, erle[1].twin_db);
-  tb_check(loaded_pulses == 1, $sformatf("%0d load pulses", loaded_pulses));
-  tb_check(loaded_count <= 33_000, "coefficients loaded later than 33,000 symbols");
-  tb_check(initial_db >= 45.0, "initial ERLE below 45 dB");
   tb_check(lms_db >= 55.0, "ERLE after LMS below 55 dB");
   require_streams("probe_init", '{SPhase, SDac, SResid});
 endtask
@@ -677,6 +776,222 @@ task automatic test_link();
   tb_check(far_errors == 0, "symbol errors");
 endtask
 
+// 12. the far end stops in DATA: the activity rule ends the link
+task automatic test_link_loss();
+  bit reached;
+  longint stop_slot;
+  longint idle_slot;
+  longint decisions_at_idle;
+  longint errors_at_stop;
+  int mark;
+  begin_test(StartupCycles + 200_000);
+  far_follows_link = 1'b1;
+  far_check_on = 1'b1;
+  apb_write(addr_irq_enable, 32'hFF);
+  train_start();
+  startup_to(PhData, StartupCycles, reached);
+  if (!reached) return;
+  wait_slots(2000);
+  clear_irqs();
+  mark = phase_log.size();
+  errors_at_stop = far_errors;
+  far_stop_now();
+  stop_slot = tb_slot;
+  wait_phase(PhIdle, 20_000, reached);
+  tb_check(reached, "DATA not left within 2,000 slots of the far end stopping");
+  if (!reached) return;
+  idle_slot = tb_slot;
+  // the monitor logs the change at the next edge
+  repeat (2) @(posedge clk);
+  decisions_at_idle = decisions_total;
+  tb_check(phase_log.size() == mark + 1, $sformatf(
+           "%0d phase changes between DATA and IDLE", phase_log.size() - mark - 1));
+  expect_status("link loss", int'(PhIdle), int'(CauseLinkLoss));
+  expect_irq("link loss", IrqLinkDown, 1'b1);
+  expect_irq("link loss", IrqAttemptFailed, 1'b0);
+  tb_check(irq, "no interrupt for LINK_DOWN");
+  repeat (200) @(posedge clk);
+  tb_check(decisions_total == decisions_at_idle, "decisions after DATA ended");
+  // the last window that saw the far end and one silent window, plus the pipeline
+  tb_check(idle_slot - stop_slot <= 2 * 256 + 32, $sformatf(
+           "IDLE %0d slots after the far end stopped", idle_slot - stop_slot));
+  tb_check(errors_at_stop == 0, $sformatf(
+           "%0d decision errors before the far end stopped", errors_at_stop));
+  $display(
+      "link_loss: far end stopped at slot %0d, IDLE with LINK_LOSS %0d slots later, %0d decisions checked before",
+      stop_slot, idle_slot - stop_slot, far_decisions);
+  require_streams("link_loss", '{SPhase, SDac, STxReq, SSlicer, SDecision});
+endtask
+
+// 13. EC, FFE and DFE readback against the model's words and the capture bounds
+int exit_snapshot[4][3][48];
+
+// the model's equalizer words at the first four slot starts after DATA ends
+task automatic snapshot_exit();
+  longint start;
+  for (int j = 0; j < 4; j++) begin
+    start = slot_now;
+    while (slot_now == start) @(posedge clk);
+    for (int i = 0; i < 48; i++) begin
+      exit_snapshot[j][1][i] = i < 16 ? hek_model_ffe_tap(i) : 0;
+      exit_snapshot[j][2][i] = hek_model_dfe_tap(i);
+    end
+  end
+endtask
+
+bit readback_active;
+int readback_bank;
+int readback_index;
+int readback_values [$];
+int readbacks_done;
+
+function automatic int model_coef(int bank, int index);
+  case (bank)
+    0: return hek_model_tap(index);
+    1: return hek_model_ffe_tap(index);
+    default: return hek_model_dfe_tap(index);
+  endcase
+endfunction
+
+// every value the model's word takes while a capture is pending
+always @(posedge clk) begin : readback_history
+  int value;
+  if (readback_active) begin
+    value = model_coef(readback_bank, readback_index);
+    if (readback_values.size() == 0 || readback_values[$] != value) begin
+      readback_values.push_back(value);
+    end
+  end
+end
+
+// One readback with the bound in slots (bound_slots > 0) or in cycles. VALID must
+// be seen by the first read completing after the bound, allowing one cycle for the
+// capture to reach the register. DATA must be a value the model's word held from
+// 40 cycles before the request on: only the use of an equalizer update is timed
+// (three symbols after its error), so the block may write it up to three slots
+// after the model does.
+task automatic readback_one(input int bank, input int index, input int bound_slots,
+                            input int bound_cycles, input string where);
+  logic [31:0] value;
+  longint write_cycle;
+  longint write_slot;
+  bit valid;
+  bit late;
+  bit found;
+  int got;
+  int saved_gap;
+  string seen;
+  saved_gap = apb_max_gap;
+  apb_max_gap = 0;
+  readback_bank = bank;
+  readback_index = index;
+  readback_values.delete();
+  readback_active = 1'b1;
+  repeat (40) @(posedge clk);
+  apb_write(addr_coef_sel, (bank << CoefBankShift) | index);
+  if (apb_trace) $display("readback %s: bank %0d index %0d requested", where, bank, index);
+  write_cycle = last_write_cycle;
+  write_slot = slot_now;
+  valid = 1'b0;
+  late = 1'b0;
+  while (!valid && !late) begin
+    apb_read(addr_coef_data, value);
+    valid = value[CoefValid];
+    if (!valid) begin
+      if (bound_slots > 0) late = slot_now - write_slot > longint'(bound_slots) && slot_cycle >= 2;
+      else late = cycle - write_cycle > longint'(bound_cycles) + 2;
+    end
+  end
+  readback_active = 1'b0;
+  apb_max_gap = saved_gap;
+  readbacks_done++;
+  if (late) begin
+    tb_error($sformatf(
+             "%s: bank %0d index %0d not captured within %0d %s (%0d cycles, %0d slots)",
+             where,
+             bank,
+             index,
+             bound_slots > 0 ? bound_slots : bound_cycles,
+             bound_slots > 0 ? "slots" : "cycles",
+             cycle - write_cycle,
+             slot_now - write_slot
+             ));
+    return;
+  end
+  got   = int'($signed(value[19:0]));
+  found = 1'b0;
+  seen  = "";
+  foreach (readback_values[i]) begin
+    if (readback_values[i] == got) found = 1'b1;
+    if (i < 8) seen = {seen, $sformatf(" %0d", readback_values[i])};
+  end
+  if (!found && bank != 0) begin
+    for (int j = 0; j < 4; j++) begin
+      if (exit_snapshot[j][bank][index] == got) begin
+        seen = {seen, $sformatf(" (the read equals the model's word at slot %0d after DATA)", j)};
+      end
+    end
+  end
+  tb_check(found, $sformatf(
+           "%s: bank %0d index %0d read %0d, the model's word held%s", where, bank, index, got, seen
+           ));
+endtask
+
+// a few words of each bank; EC while strobes run may take up to 32 slots
+task automatic readback_phase(input string where, input bit strobes_running, input bit eq_running,
+                              input bit ec_known, input bit ffe_known);
+  for (int i = 0; i < 3; i++) begin
+    if (ec_known) begin
+      readback_one(0, rng_range(0, NumEcTaps - 1), strobes_running ? 32 : 0, 20, where);
+    end
+    if (ffe_known) begin
+      readback_one(1, rng_range(0, NumFfeTaps - 1), eq_running ? 2 : 0, 20, where);
+    end
+    readback_one(2, rng_range(0, NumDfeTaps - 1), eq_running ? 2 : 0, 20, where);
+  end
+endtask
+
+task automatic test_readback();
+  bit reached;
+  begin_test(StartupCycles + 300_000);
+  far_follows_link = 1'b1;
+  repeat (20) @(posedge clk);
+  // DFE words read 0 before the first CONVERGE, EC and FFE words are not yet defined
+  readback_phase("IDLE after reset", 1'b1, 1'b0, 1'b0, 1'b0);
+  train_start();
+  wait_phase(PhCorrelate, 20_000, reached);
+  tb_check(reached, "CORRELATE not reached");
+  if (!reached) return;
+  wait_slots(300);
+  readback_phase("CORRELATE", 1'b1, 1'b0, 1'b1, 1'b0);
+  wait_phase(PhConverge, StartupCycles, reached);
+  tb_check(reached, "CONVERGE not reached");
+  if (!reached) return;
+  readback_phase("CONVERGE", 1'b1, 1'b1, 1'b1, 1'b1);
+  wait_phase(PhData, StartupCycles, reached);
+  tb_check(reached, "DATA not reached");
+  if (!reached) return;
+  wait_slots(500);
+  readback_phase("DATA", 1'b1, 1'b1, 1'b1, 1'b1);
+  // Leave DATA at a slot boundary, so that every update in flight lands, then
+  // stop the strobes in IDLE, where no strobe check runs
+  train_stop();
+  while (dut.phase == PhData) @(posedge clk);
+  snapshot_exit();
+  wait_phase(PhIdle, 200, reached);
+  tb_check(reached, "STOP did not enter IDLE");
+  wait_slots(20);
+  readback_phase("IDLE after STOP", 1'b1, 1'b0, 1'b1, 1'b1);
+  strobes_on = 1'b0;
+  repeat (40) @(posedge clk);
+  readback_phase("IDLE without strobes", 1'b0, 1'b0, 1'b1, 1'b1);
+  expect_status("IDLE without strobes", int'(PhIdle));
+  strobes_on = 1'b1;
+  $display("readback: %0d captures checked against the model and the bounds", readbacks_done);
+  tb_check(readbacks_done == 45, $sformatf("%0d readbacks", readbacks_done));
+  require_streams("readback", '{SPhase, SDac, SResid, SSlicer});
+endtask
+
 task automatic run_test();
   case (test_name)
     "reset_apb": test_reset_apb();
@@ -690,6 +1005,8 @@ task automatic run_test();
     "probe_init": test_probe_init();
     "exact_taps": test_exact_taps();
     "link": test_link();
+    "link_loss": test_link_loss();
+    "readback": test_readback();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
   repeat (20) @(posedge clk);
