@@ -709,9 +709,12 @@ module hek_probe
   `HEK_ASSERT(a_count_no_wrap, &count_q && (count_d != '0) && !attempt_failed |=> &count_q)
   `HEK_ASSERT(a_backoff_draw_fits, (phase_q == PhBackoff) |-> count_q < (1 << BackoffDrawWidth))
 
-  // input contracts: one block result and one symbol result per slot
+  // input contracts: one block result and one symbol result per slot. A slot that runs
+  // past the longest legal pair, because a strobe is missing or the strobes stopped,
+  // can meet a second symbol result from the pairs still in flight.
   `HEK_ASSERT(a_energy_once_per_slot, energy_i.valid |-> !energy_pending_q)
-  `HEK_ASSERT(a_eq_once_per_slot, eq_status_i.valid |-> !eq_pending_q)
+  `HEK_ASSERT(a_eq_once_per_slot,
+              eq_status_i.valid && eq_pending_q |-> slot_cycle_q > SlotCycleWidth'(PairGapMax - 1))
 
   `HEK_COVER(c_spacing_in_backoff, spacing_violation && (phase_q == PhBackoff))
   `HEK_COVER(c_cmd_deadline, cmd_apply && !slot_end)
