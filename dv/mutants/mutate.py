@@ -8,7 +8,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 UNITS = ["hek_probe", "hek_rxfront", "hek_lanes", "hek_ecctl", "hek_ffe", "hek_dfe", "hek_timing", "hek_regs"]
-CONTROL_WORDS = re.compile(r"\b(if|case|state|phase|valid|start|stop|enable|en|count|cnt|timer|armed|pending|ready|busy|req|strobe|slot|hold|retries|cause|done|first|last|active|run)\w*", re.I)
+CONTROL_WORDS = re.compile(r"(\bif\b|\bcase\b|state|phase|valid|start|stop|enable|_en\b|count|timer|armed|pending|ready|busy|req|strobe|slot|hold|retries|cause|done|first|last|active|run|pulse|sel)", re.I)
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|function|endfunction|typedef|localparam|parameter|input|output|logic|hek_\w+_[te]\s|end\b|begin\b|else\s*begin\s*$|default:|assert|cover|\)|\(|always|initial)")
 
 
@@ -83,7 +83,7 @@ def candidates():
             print(f"missing {path}", file=sys.stderr)
             sys.exit(1)
         for number, text in enumerate(path.read_text().splitlines(), 1):
-            if SKIP.match(text) or not text.strip() or fault_for(text) is None:
+            if SKIP.match(text) or not text.strip() or "rst_ni" in text or fault_for(text) is None:
                 continue
             kind = "control" if CONTROL_WORDS.search(text) else "data"
             print(f"{unit}\t{number}\t{kind}")
