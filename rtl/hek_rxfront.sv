@@ -41,6 +41,7 @@ module hek_rxfront
   localparam int unsigned AgcLimitWidth = AgcMeanWidth;
   localparam int unsigned AgcBlockWidth = 8;
   localparam int unsigned PendingWidth = 2;
+  localparam int unsigned CountWidth = PendingWidth + 2;
 
   localparam logic signed [ResidWidth-1:0] ResidMax = $signed({1'b0, {(ResidWidth - 1) {1'b1}}});
   localparam logic signed [ResidWidth-1:0] ResidMin = $signed({1'b1, {(ResidWidth - 1) {1'b0}}});
@@ -143,87 +144,133 @@ module hek_rxfront
 
   // estimate matching
   // An estimate is outstanding from the slot start that launches its pass until it
-  // arrives. A sample with no outstanding or buffered estimate of its phase had no pass
-  // (the first pair after the strobes start), so it takes zero, as in every slot that
-  // is not a filter slot.
+  // arrives, and a held sample waits only if its own estimate was outstanding when it came.
+  // A sample with nothing to wait for and nothing buffered had no pass (the first pair
+  // after the strobes start), so it takes zero, as in every slot that is not a filter
+  // slot. Each phase has its own buffer, because after a missing strobe both estimates
+  // of a pass can arrive before the sample that takes the phase-0 one.
   logic [PendingWidth-1:0] pending0_q;
   logic [PendingWidth-1:0] pending1_q;
   logic [PendingWidth-1:0] pending0_d;
   logic [PendingWidth-1:0] pending1_d;
-  logic buffer_valid_q;
-  logic buffer_phase_q;
-  logic signed [EstWidth-1:0] buffer_value_q;
+  logic signed [CountWidth-1:0] pending0_sum;
+  logic signed [CountWidth-1:0] pending1_sum;
+  logic hold0_wait_q;
+  logic hold1_wait_q;
+  logic hold0_wait_d;
+  logic hold1_wait_d;
+  logic buffer0_valid_q;
+  logic buffer1_valid_q;
+  logic signed [EstWidth-1:0] buffer0_value_q;
+  logic signed [EstWidth-1:0] buffer1_value_q;
   logic next_phase;
   hek_phase_e phase_q;
   logic echo0;
   logic echo1;
+  logic cut;
   logic held;
+  logic wait_now;
   logic echo_now;
   logic echo_buffered;
   logic no_pass;
   logic form;
-  logic buffer_stale;
+  logic form_echo;
+  logic buffer0_stale;
+  logic buffer1_stale;
+  logic buffer0_write;
+  logic buffer1_write;
+  logic buffer0_take;
+  logic buffer1_take;
   logic signed [EstWidth-1:0] estimate;
 
   assign echo0 = echo_i.valid && !echo_i.phase;
   assign echo1 = echo_i.valid && echo_i.phase;
+
+  // A phase-1 strobe before the phase-0 estimate ends the slot early, and the next slot
+  // restarts the lanes, so neither estimate of the cut pass will come.
+  assign cut = capture1 && (pending0_q != '0 || slot_i.slot_start) && !echo0;
+
   // both halves of a pair can wait together, and phase 0 is then the older
   assign next_phase = !hold0_valid_q;
   assign held = hold0_valid_q || hold1_valid_q;
-  assign echo_now = echo_i.valid && echo_i.phase == next_phase;
-  assign echo_buffered = buffer_valid_q && buffer_phase_q == next_phase;
-  assign no_pass = (next_phase ? pending1_q : pending0_q) == '0;
+  assign wait_now = next_phase ? hold1_wait_q : (hold0_wait_q && !cut);
+  assign echo_now = echo_i.valid && echo_i.phase == next_phase && wait_now;
+  assign echo_buffered = next_phase ? buffer1_valid_q : buffer0_valid_q;
+  assign no_pass = !wait_now && !echo_buffered;
 
   // one residual every other cycle, so the DC loop is updated before the next one
   assign form = held && !resid_o.valid && (echo_now || echo_buffered || no_pass);
+  assign form_echo = form && echo_now && !echo_buffered;
 
+  // a buffered estimate is older than one arriving now, so it goes first
   always_comb begin
     estimate = '0;
-    if (echo_now) begin
+    if (echo_buffered) begin
+      estimate = next_phase ? buffer1_value_q : buffer0_value_q;
+    end else if (echo_now) begin
       estimate = echo_i.value;
-    end else if (echo_buffered) begin
-      estimate = buffer_value_q;
     end
   end
 
+  // a cut pass is launched and dropped, so a slot start and a cut cancel
   always_comb begin
-    pending0_d = pending0_q;
-    if (slot_i.slot_start && !echo0 && pending0_q != '1) begin
-      pending0_d = pending0_q + 1'b1;
-    end else if (!slot_i.slot_start && echo0 && pending0_q != '0) begin
-      pending0_d = pending0_q - 1'b1;
+    pending0_sum = $signed(CountWidth'(pending0_q)) + $signed(CountWidth'(slot_i.slot_start)) -
+        $signed(CountWidth'(echo0)) - $signed(CountWidth'(cut));
+    pending1_sum = $signed(CountWidth'(pending1_q)) + $signed(CountWidth'(slot_i.slot_start)) -
+        $signed(CountWidth'(echo1)) - $signed(CountWidth'(cut));
+    pending0_d = pending0_sum < 0 ? '0 : $unsigned(PendingWidth'(pending0_sum));
+    pending1_d = pending1_sum < 0 ? '0 : $unsigned(PendingWidth'(pending1_sum));
+  end
+
+  // The phase-1 estimate can arrive in the next slot's first cycle, and it still
+  // belongs to the held sample, so a slot start does not clear hold1_wait_q.
+  always_comb begin
+    hold0_wait_d = hold0_wait_q && !echo0 && !cut;
+    if (capture0) begin
+      hold0_wait_d = (pending0_q != '0 || slot_i.slot_start) && !echo0;
     end
-    pending1_d = pending1_q;
-    if (slot_i.slot_start && !echo1 && pending1_q != '1) begin
-      pending1_d = pending1_q + 1'b1;
-    end else if (!slot_i.slot_start && echo1 && pending1_q != '0) begin
-      pending1_d = pending1_q - 1'b1;
+    hold1_wait_d = hold1_wait_q && !echo1;
+    if (capture1) begin
+      hold1_wait_d = pending1_q != '0 && !echo1 && !cut;
     end
   end
 
   // A buffered estimate whose sample is not held at a slot start or a phase change
   // belongs to a pass whose samples never came (strobes stopped), so it is dropped.
-  assign buffer_stale = (slot_i.slot_start || ctl_i.phase != phase_q)
-      && !(buffer_phase_q ? hold1_valid_q : hold0_valid_q);
+  assign buffer0_stale = (slot_i.slot_start || ctl_i.phase != phase_q) && !hold0_valid_q;
+  assign buffer1_stale = (slot_i.slot_start || ctl_i.phase != phase_q) && !hold1_valid_q;
+
+  assign buffer0_write = echo0 && !(form_echo && !next_phase);
+  assign buffer1_write = echo1 && !(form_echo && next_phase);
+  assign buffer0_take  = form && !next_phase && echo_buffered;
+  assign buffer1_take  = form && next_phase && echo_buffered;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending0_q <= '0;
       pending1_q <= '0;
-      buffer_valid_q <= 1'b0;
-      buffer_phase_q <= 1'b0;
+      hold0_wait_q <= 1'b0;
+      hold1_wait_q <= 1'b0;
+      buffer0_valid_q <= 1'b0;
+      buffer1_valid_q <= 1'b0;
       phase_q <= PhIdle;
       hold0_valid_q <= 1'b0;
       hold1_valid_q <= 1'b0;
     end else begin
       pending0_q <= pending0_d;
       pending1_q <= pending1_d;
+      hold0_wait_q <= hold0_wait_d;
+      hold1_wait_q <= hold1_wait_d;
       phase_q <= ctl_i.phase;
-      if (echo_i.valid && !(form && echo_now)) begin
-        buffer_valid_q <= 1'b1;
-        buffer_phase_q <= echo_i.phase;
-      end else if ((form && echo_buffered) || buffer_stale) begin
-        buffer_valid_q <= 1'b0;
+      if (buffer0_write) begin
+        buffer0_valid_q <= 1'b1;
+      end else if (buffer0_take || buffer0_stale) begin
+        buffer0_valid_q <= 1'b0;
+      end
+      if (buffer1_write) begin
+        buffer1_valid_q <= 1'b1;
+      end else if (buffer1_take || buffer1_stale) begin
+        buffer1_valid_q <= 1'b0;
       end
       hold0_valid_q <= capture0 || (hold0_valid_q && !(form && !next_phase));
       hold1_valid_q <= capture1 || (hold1_valid_q && !(form && next_phase));
@@ -231,8 +278,11 @@ module hek_rxfront
   end
 
   always_ff @(posedge clk_i) begin
-    if (echo_i.valid && !(form && echo_now)) begin
-      buffer_value_q <= echo_i.value;
+    if (buffer0_write) begin
+      buffer0_value_q <= echo_i.value;
+    end
+    if (buffer1_write) begin
+      buffer1_value_q <= echo_i.value;
     end
   end
 
@@ -449,6 +499,9 @@ module hek_rxfront
   `HEK_ASSERT(a_pair_before_next, capture0 |-> !hold1_valid_q || (form && next_phase))
   `HEK_ASSERT(a_hold1_free, capture1 |-> !hold1_valid_q || (form && next_phase))
   `HEK_ASSERT(a_pending_bounded, pending0_q != '1 && pending1_q != '1)
+  `HEK_ASSERT(a_wait_pending,
+              (!hold0_wait_q || pending0_q != '0) && (!hold1_wait_q || pending1_q != '0))
+  `HEK_ASSERT(a_pending_no_underflow, pending0_sum >= 0 && pending1_sum >= 0)
   `HEK_ASSERT(a_resid_sat_high,
               form && form_sum > SumWidth'(ResidMax) |=> resid_o.value == ResidMax)
   `HEK_ASSERT(a_resid_sat_low, form && form_sum < SumWidth'(ResidMin) |=> resid_o.value == ResidMin)
@@ -463,8 +516,14 @@ module hek_rxfront
   `HEK_ASSERT(a_energy_no_wrap,
               resid_o.valid |-> energy_base + EnergySumWidth'(energy_square) >= energy_base)
   `HEK_ASSERT(a_energy_one_cycle, energy_o.valid |=> !energy_o.valid)
-  `HEK_COVER(c_estimate_before_sample, echo_i.valid && !(form && echo_now))
+  `HEK_ASSERT(a_buffer0_not_lost,
+              buffer0_write |-> !buffer0_valid_q || buffer0_take || buffer0_stale)
+  `HEK_ASSERT(a_buffer1_not_lost,
+              buffer1_write |-> !buffer1_valid_q || buffer1_take || buffer1_stale)
+  `HEK_COVER(c_estimate_before_sample, buffer0_write || buffer1_write)
+  `HEK_COVER(c_both_estimates_buffered, buffer0_valid_q && buffer1_valid_q)
   `HEK_COVER(c_no_pass, form && no_pass)
+  `HEK_COVER(c_cut_pass, cut && hold0_valid_q)
   `HEK_COVER(c_agc_step, agc_adapt)
 
 endmodule
