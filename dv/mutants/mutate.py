@@ -55,7 +55,7 @@ def find_op(text, span, token):
                 bad = True
             if token == "!" and after == "=":
                 bad = True
-            if token == "<<" and after == "<":
+            if token in ("<<", ">>") and (after == token[0] or before == token[0]):
                 bad = True
             if token == "^" and before == "~":
                 bad = True
@@ -83,7 +83,8 @@ def candidates():
             print(f"missing {path}", file=sys.stderr)
             sys.exit(1)
         for number, text in enumerate(path.read_text().splitlines(), 1):
-            if SKIP.match(text) or not text.strip() or "rst_ni" in text or fault_for(text) is None:
+            if (SKIP.match(text) or not text.strip() or "rst_ni" in text or "|->" in text
+                    or "|=>" in text or "`HEK_" in text or fault_for(text) is None):
                 continue
             kind = "control" if CONTROL_WORDS.search(text) else "data"
             print(f"{unit}\t{number}\t{kind}")
