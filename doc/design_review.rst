@@ -42,9 +42,11 @@ known issues carry the same line.
        side taps move the pulse. At +100 ppm the phase slides until the taps run
        out.
      - major
-     - FFE adaptation must keep its delay and be slower than the loop (slave
-       mode only, see S3 below). Not built yet.
-     - ``link`` on c1000 at +100 and -100 ppm (listed known failure)
+     - The loop uses a Gardner detector on the equalizer input, which needs no
+       decisions and keeps its reference while the equalizer adapts, and in slave
+       mode the FFE and DFE hold for the first 1,024 symbols so the loop settles
+       first. The twin study showed the decision-directed loops running away.
+     - ``link`` on c1000 at +100 and -100 ppm and on c300_stub at +100 ppm
    * - O4
      - A phase step moves the sampling of symbols already launched, so each step
        leaves an echo transient of about -32 dB that a time-invariant channel
@@ -52,7 +54,7 @@ known issues carry the same line.
      - moderate
      - The channel evaluates every echo term at its true launch and sample
        instants. The transient is a stated limitation measured in slave mode.
-     - ``slots`` (steps with the channel's transient), ``link``
+     - ``slots`` (steps with the channel's transient), ``link`` at +-100 ppm
    * - O5
      - The DFE needs about 100 adder operations per symbol against 54 available,
        and the FFE's 16 updates had no hardware.
@@ -67,7 +69,7 @@ known issues carry the same line.
      - critical
      - Every gap is checked against 4 to 6 cycles and every pair against 9 to 11.
        A violation fails the attempt, and pairing restarts at QUIET.
-     - ``strobe_glitch``
+     - ``strobe_glitch`` (listed known failure: two error-path faults remain)
    * - L2
      - Strobe loss in CONVERGE led to BACKOFF, whose wait counted slots that never
        came, and START and STOP waited for a slot boundary.
@@ -113,7 +115,8 @@ known issues carry the same line.
      - moderate
      - Readback is polled and captured when the word is at the head and the tree is
        free, with a bound per phase.
-     - readback test not yet in the suite
+     - ``readback`` (listed known failure: the last equalizer updates of a DATA
+       phase are lost, the capture bounds hold)
    * - B4
      - The quiet-window mean is biased by up to 0.145 LSB because the ADC is not
        dithered there, which limits ERLE to about 43 dB at a 200 LSB rms echo.
@@ -143,7 +146,7 @@ known issues carry the same line.
      - major
      - DATA entry and link loss also require far-end activity, a minimum count of
        nonzero decisions per 256-symbol window.
-     - ``link_loss`` (far end stops in DATA)
+     - ``link_loss`` (the far end stops in DATA)
    * - S3
      - In master mode the arriving signal's phase is set by the cable, and a
        delay-preserving FFE keeps a half-symbol offset where cursor and precursor
