@@ -80,7 +80,10 @@ static void on_slot_start(struct hek_model *m, void *user) {
     double error = t->err_ring[ring(k)];
     int sign = error > 0.0 ? 1 : (error < 0.0 ? -1 : 0);
     long long age = k - t->eq_first;
+    /* the slave-mode hold of the specification, as in the model */
+    int held = m->role == 1 && age < HEK_EQ_HOLD;
     int i;
+    if (held) sign = 0;
     if (!(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
       double step = ldexp(1.0, -hek_m_gear_shift(m->ffe_gear, age) - 18);
       for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] -= sign * twin_r(t, k - i / 2, 1 - (i & 1)) * step;

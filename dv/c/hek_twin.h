@@ -30,8 +30,9 @@ int hek_twin_slicer(long long n, double *q, int *d);
 double hek_twin_ffe_tap(int i);
 double hek_twin_dfe_tap(int i);
 
-/* Slave-mode timing loop of the twin (not in the reference model). Call after
- * hek_twin_reset. loop_on runs the Mueller-Muller loop in CONVERGE and DATA
+/* The twin's own timing loops for studies; the specified loop is in the
+ * reference model, whose steps the twin follows by default. Call after
+ * hek_twin_reset. loop_on runs the study loop in CONVERGE and DATA
  * when ROLE is 1 and TIMING_FREEZE is clear, from hold_symbols after the
  * first CONVERGE slot (loop_on < 0 inverts the detector, for the study);
  * symmetric_pairs > 0 removes the antisymmetric part of
