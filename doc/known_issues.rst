@@ -8,17 +8,34 @@ them. A release has all its features and no known data corruption or hang.
 Failing tests and missed targets
 --------------------------------
 
+These tests stay in the suite as listed known failures, so ``make test`` runs them
+and reports them without failing.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - item
      - reason
-   * - ``probe_init`` on c1000_open
+   * - ``probe_init`` on c1000_open (45 dB initial and 55 dB converged ERLE)
      - The cable model's open 1,000 m line discharges slowly, so about -30 dB of
-       the echo energy falls after the 96-symbol span. The residual check fails on
-       every attempt and the 45 dB target is out of reach on this cable. The
-       channel was not changed to meet the target.
+       the echo energy falls after the 96-symbol span. The initial ERLE is 23 dB,
+       the residual check fails on every attempt and CONVERGE is never reached.
+       The TDR result on this cable is right (lag 159, +32 LSB). The channel was not
+       changed to meet the target.
+   * - ``strobe_glitch``
+     - Two faults on error paths. After a missing strobe in DATA, hek_dfe delivers a
+       decision in slot m + 1 instead of m + 2, because it checks the phase when its
+       FFE result arrives rather than by slot. A slot cut short by an extra strobe
+       gets no echo estimate, because the lanes restart the cut pass, while the
+       specification says nothing of a cut slot's estimate. Both follow a spacing
+       violation that ends the attempt or the link at the next slot start.
+   * - ``readback``
+     - When DATA ends, the FFE and DFE drop the last one or two LMS updates of the
+       pairs still in flight, because those updates ride on later passes that never
+       come. Words read back in IDLE then lag the model. The capture bounds hold. A
+       fix that flushes the owed updates was tried and needs its unit testbenches
+       updated before it can land.
 
 Features not built yet
 ----------------------
@@ -34,11 +51,14 @@ Features not built yet
        the model, so two of these blocks facing each other still block each other.
    * - master-mode main tap phase
      - The main tap does not yet start on the stronger T/2 phase, so ``FFE_MAIN``
-       must be set for the cable (3 for the long cables, 2 for the short one).
-   * - coverage, formal proofs, mutants beyond the first 30
-     - Not run yet. They join CI once every unit runs at the top level.
+       must be set for the cable. The testbench sets 3 for the long cables and 4 for
+       short and c_tail.
+   * - coverage, formal proofs
+     - Not run yet. They join CI once every unit has run at the top level for a
+       landing.
    * - layout and equivalence
-     - ``make pnr`` is a stub that fails, and no equivalence check is run.
+     - ``make pnr`` is a stub that fails, and no equivalence check is run. The
+       synthesized netlist has not been simulated.
 
 Weaknesses
 ----------
@@ -47,10 +67,21 @@ Weaknesses
   specification. Their expected values are independent code, but not an
   independent reading. The top-level tests and the reference model are.
 - The cell area is 96.0% of the limit by ``make synth``, against the plan's
-  estimate of about 87.6%. hek_ecctl, hek_dfe and hek_ffe are over their shares.
+  estimate of about 87.6%. hek_ecctl (7,519), hek_dfe (11,439) and hek_ffe (8,612)
+  are over their shares, and the timing loop added about 540.
 - Setup slack is met only by the synthesis estimate with wires and clock tree
-  (+0.05 ns). With ideal clocks and wires priced by fan-out it is -2.2 ns. Timing
-  is not closed until the layout flow runs.
+  (+0.05 ns). With ideal clocks and wires priced by fan-out it is -2.2 ns, on a
+  path from hek_probe's slot index into the lane banks. Timing is not closed until
+  the layout flow runs.
+- The converged ERLE on the short and c_tail cables (56.6 and 55.5 dB) is within
+  2 dB of the target, and only seed 7 is in the suite.
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.
+- When the strobes stop in CONVERGE or DATA, the specification does not say
+  whether the equalizer updates of the pairs in flight are applied. The model
+  applies them only at slot starts.
+- ``make test`` runs in Verilator. The same testbench builds in the simulator named
+  in ``tools/README.rst`` with ``SIM=poppy``, which was run for single tests only.
+- ``make mutants`` builds one unit testbench per mutant and takes about ten
+  minutes on eight cores, longer on two.

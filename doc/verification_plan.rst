@@ -91,7 +91,45 @@ from a random initial state with assertions on.
      - with no noise and an echo on the ADC grid, every loaded tap read back over
        APB equals the true echo within one LSB, at converter latency 0 and 7
    * - ``link``
-     - slave-mode startup to DATA, slicer SNR and symbol errors
+     - slave-mode startup to DATA, slicer SNR and symbol errors at +-100 ppm, with
+       the echo transient of every phase step present in the channel
+   * - ``link_loss``
+     - the far end stops in DATA, and the block goes to IDLE with cause LINK_LOSS
+   * - ``readback``
+     - EC, FFE and DFE words read in several phases against the model's words and
+       the capture bounds, also with the strobes stopped
+
+Each test runs on the fixed cable and seed of its line in ``dv/tests/suite.txt``.
+A test that fails for a reason outside the testbench stays in the suite, listed as
+a known failure with its reason, and the known issues carry the same line.
+
+The unit testbenches run with ``make unit`` (or ``make unit GROUP=ec``). Each has
+its own reference code written from the specification and a cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - testbenches
+     - checks
+   * - ``probe``
+     - ``hek_probe_tb``
+     - slot timing and pairing, strobe checks, PN15, the phase machine, commands,
+       failures and retries
+   * - ``ec``
+     - ``tb_ec``
+     - every estimate, the correlation words, the load, DC seed, TDR, LMS and
+       readback, over a short and a full correlation window
+   * - ``front``
+     - ``hek_rxfront_tb``, ``hek_ffe_tb``
+     - residual, DC loop, AGC, energy blocks, every FFE output, LMS and readback
+   * - ``dfe``
+     - ``hek_dfe_tb``, ``hek_timing_tb``
+     - slicer, DFE taps and LMS, MSE and activity, decisions, manual steps and the
+       timing loop
+   * - ``regs``
+     - ``tb_hek_regs``
+     - every register and field, collisions, PSLVERR cases, the straddling access
 
 Targets
 -------
@@ -123,10 +161,17 @@ Thirty one-line faults are drawn once by ``dv/mutants/draw.sh``: 15 lines of
 control logic and 15 of datapath, chosen with ``shuf`` on a fixed seed from every
 line of the units that can take a fault, each fault being the first operator of
 ``dv/mutants/operators.txt`` that applies to the line. These are deliberate test
-bugs. Each is applied to a copy of the RTL and run against the test in its row,
-and ``make mutants`` fails when a mutant of a unit in CI survives. The table is
-``dv/mutants/mutants.tsv``. A row leaves it only if it does not build or its line
-is gone, and later draws only add rows.
+bugs. Each is applied to a copy of the RTL and run against the unit test group in
+its row, and ``make mutants`` fails when a mutant survives without an excuse. The
+table is ``dv/mutants/mutants.tsv``, with old text, new text and the test. A row
+leaves it only if it does not build or its line is gone, and later draws only add
+rows.
+
+A survivor is excused by a proof of equivalence named in its last column, which
+``make mutants`` runs again and requires to pass, or by a written waiver, of which
+there may be two at most. The classifier of control and datapath lines is a word
+list, so a few reset-branch lines were drawn as control. Their faults change only
+a reset value that is overwritten before it is read.
 
 Not covered yet
 ---------------

@@ -25,18 +25,35 @@ export here root build
 awk -F'\t' 'NR > 1 { print $1, $8 }' "$here/mutants.tsv" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | sort > "$build/results"
 
-waived=$(awk -F'\t' 'NR > 1 && $9 != "" && $9 != "-" { print $1 }' "$here/mutants.tsv")
+# a survivor is excused by a proof of equivalence named in its last column (proof:FILE,
+# run here and required to pass) or by a written waiver (waived:REASON, at most two)
+excuse() {
+  local id=$1 note
+  note=$(awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$here/mutants.tsv")
+  case $note in
+    proof:*.sby)
+      sby -f -d "$build/$id/proof" "$root/${note#proof:}" > "$build/$id/proof.log" 2>&1 &&
+        grep -q "DONE (PASS" "$build/$id/proof.log" ;;
+    proof:*.eqy)
+      (cd "$root" && eqy -f -d "$build/$id/proof" "${note#proof:}") > "$build/$id/proof.log" 2>&1 ;;
+    waived:*) return 0 ;;
+    *) return 1 ;;
+  esac
+}
+
+waivers=$(awk -F'\t' 'NR > 1 && $9 ~ /^waived:/' "$here/mutants.tsv" | wc -l)
+[ "$waivers" -le 2 ] || { echo "more than two mutants waived"; exit 1; }
 killed=0 bad=0
 while read -r id verdict; do
   if [ "$verdict" = KILLED ]; then
     killed=$((killed + 1))
-  elif [ "$verdict" = SURVIVED ] && grep -qx "$id" <<< "$waived"; then
-    echo "$id survived (waived)"
+  elif [ "$verdict" = SURVIVED ] && excuse "$id"; then
+    echo "$id survived, excused: $(awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$here/mutants.tsv")"
   else
     echo "$id $verdict"
     bad=$((bad + 1))
   fi
 done < "$build/results"
 total=$(wc -l < "$build/results")
-echo "mutants: $killed killed of $total, $bad not killed and not waived"
+echo "mutants: $killed killed of $total, $bad neither killed nor excused"
 [ "$total" -gt 0 ] && [ "$bad" -eq 0 ]

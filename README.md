@@ -53,9 +53,24 @@ The cable tables in `dv/tests/cases` are written by `dv/scripts/gen_cables.py`
 
 ## Measured results
 
+Each figure was measured in this tree by the make target beside it, with the
+register defaults unless the test sets a field. The cable models are those of
+`dv/tests/cases`. Failing items are in `doc/known_issues.rst`.
+
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | see below | `make synth` |
+| cell area | at most 100,000 NAND2 | 96,016 NAND2 (96.0%) | `make synth` |
+| setup slack at 75 MHz, slow corner | not negative | +0.05 ns by the synthesis estimate, -2.2 ns with ideal clocks | `make synth` |
+| probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
+| initial ERLE, far end silent | at least 45 dB | c1000 72.5, c300_stub 77.7, short 69.3, c_tail 64.5, c1000_open 23.3 dB | `make test TEST=probe_init CABLE=... SEED=7` |
+| ERLE after 50,000 symbols of LMS, far end on | at least 55 dB | c1000 61.1, c300_stub 60.7, short 56.6, c_tail 55.5 dB, c1000_open not reached | `make test TEST=probe_init CABLE=... SEED=7` |
+| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 7,360, 30.0 dB, 0 errors in 200,077 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
+| slave mode, c1000 -100 ppm | as above | DATA after 8,410, 29.7 dB, 0 errors in 200,058 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
+| slave mode, c300_stub +100 ppm | as above | DATA after 5,700, 34.0 dB, 0 errors in 200,057 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
+
+The ERLE is measured against the channel's true echo and includes the error of the
+DC loop. Its initial figure is taken over the first 256 filter pairs after the load.
+The double-precision twin's figures are printed beside each one by the same tests.
 
 ## Documents
 
