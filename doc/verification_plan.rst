@@ -173,6 +173,33 @@ there may be two at most. The classifier of control and datapath lines is a word
 list, so a few reset-branch lines were drawn as control. Their faults change only
 a reset value that is overwritten before it is read.
 
+Planned tests
+-------------
+
+These tests wait for parts that are not built yet, and the known issues list them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - two-instance link
+     - two blocks back to back on one cable, one master and one slave, both reach
+       DATA because the master probes first and holds silent while the slave probes
+   * - master phase sweep
+     - in master mode, the far end's phase swept over one symbol in steps of 1/8,
+       DATA and the SNR target reached at every phase with the main tap chosen by
+       the block
+   * - far end mid-probe
+     - the far end starts during PROBE, the residual check fails, the block backs
+       off and the retry succeeds once the far end is silent
+   * - clip during the probe
+     - the ADC clips during CORRELATE, the count passes CLIP_LIMIT, the attempt
+       fails with cause CLIP and the retries follow
+   * - DC offset
+     - a fractional ADC offset with an echo 20 dB below full scale still gives
+       45 dB initial ERLE
+
 Not covered yet
 ---------------
 
