@@ -20,7 +20,7 @@ run_one() {
   esac
 }
 export -f run_one
-export here root build
+export here root build jobs
 
 awk -F'\t' 'NR > 1 { print $1, $8 }' "$here/mutants.tsv" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | sort > "$build/results"
@@ -32,10 +32,10 @@ excuse() {
   note=$(awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$here/mutants.tsv")
   case $note in
     proof:*.sby)
-      sby -f -d "$build/$id/proof" "$root/${note#proof:}" > "$build/$id/proof.log" 2>&1 &&
+      (cd "$root" && sby -f -d "$build/$id/proof" "${note#proof:}") > "$build/$id/proof.log" 2>&1 &&
         grep -q "DONE (PASS" "$build/$id/proof.log" ;;
     proof:*.eqy)
-      (cd "$root" && eqy -f -d "$build/$id/proof" "${note#proof:}") > "$build/$id/proof.log" 2>&1 ;;
+      (cd "$root" && eqy -f -j "$jobs" -d "$build/$id/proof" "${note#proof:}") > "$build/$id/proof.log" 2>&1 ;;
     waived:*) return 0 ;;
     *) return 1 ;;
   esac

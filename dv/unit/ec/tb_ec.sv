@@ -104,6 +104,11 @@ module tb_ec;
   int tdr_lag_expected;
   longint tdr_amp_expected;
 
+  // planned ADC clips, by pair index in the attempt and phase
+  bit clip_planned;
+  bit clip_marks[int];
+  int clip_checks;
+
   // front-end stand-in
   int sample_queue_y[$];
   int sample_queue_phase[$];
@@ -362,7 +367,15 @@ module tb_ec;
     for (int lag_index = 0; lag_index < EcSpan; lag_index++) begin
       value += echo_tap[2*lag_index+phase] * history(s - 1 - latency - lag_index);
     end
-    if (draw(200) == 0) value = draw(2) == 0 ? 4000 : -4000;
+    if (clip_planned) begin
+      if (clip_marks.exists(2 * slot_index[s] + phase)) begin
+        return clip_marks[2*slot_index[s]+phase] ? 2047 : -2048;
+      end
+      // one code short of full scale is no clip
+      if (draw(40) == 0) return draw(2) == 0 ? 2046 : -2047;
+    end else if (draw(200) == 0) begin
+      value = draw(2) == 0 ? 4000 : -4000;
+    end
     return int'(saturate(value, AdcWidth));
   endfunction
 
@@ -551,7 +564,13 @@ module tb_ec;
     ctl.converge_start = phase == PhConverge && converge_slot == s;
     if (ctl.attempt_start) head = 0;
     if (plan_of(s) == PlanFilter && plan_of(s - 1) != PlanFilter) begin
-      check(status.clip_over == (clip_count > cfg.clip_limit), "clip count against its limit");
+      check(status.clip_over == (clip_count > cfg.clip_limit), $sformatf(
+            "clip over is %0d with %0d clips and a limit of %0d",
+            status.clip_over,
+            clip_count,
+            cfg.clip_limit
+            ));
+      clip_checks++;
     end
 
     case (length)
@@ -622,6 +641,57 @@ module tb_ec;
     cfg.ec_freeze = 1'b0;
   endtask
 
+  // A short attempt whose window holds exactly `clips` clipped samples, with CLIP_LIMIT at
+  // `limit`. Clips just before and just after the window must not count.
+  task automatic run_clip_attempt(int clips, int limit);
+    int pairs[$];
+    int order[$];
+    int marked;
+    int checks_before;
+    for (int pair = latency + 97; pair <= latency + 98 + window; pair++) pairs.push_back(pair);
+    pairs.push_back(latency + 32862);
+    pairs.push_back(latency + 32863);
+    clip_marks.delete();
+    foreach (pairs[index]) begin
+      order.push_back(2 * pairs[index]);
+      order.push_back(2 * pairs[index] + 1);
+    end
+    if (clips > order.size()) $fatal(1, "%0d clips do not fit the window", clips);
+
+    // first and last sample of the window first, the rest at random
+    for (int index = order.size() - 1; index > 0; index--) begin
+      int other;
+      int held;
+      other = draw(index + 1);
+      held = order[index];
+      order[index] = order[other];
+      order[other] = held;
+    end
+    order.push_front(2 * (latency + 32863) + 1);
+    order.push_front(2 * (latency + 97));
+    marked = 0;
+    foreach (order[index]) begin
+      if (marked < clips && !clip_marks.exists(order[index])) begin
+        clip_marks[order[index]] = draw(2) == 0;
+        marked++;
+      end
+    end
+    clip_marks[2*(latency+96)] = 1'b1;
+    clip_marks[2*(latency+96)+1] = 1'b0;
+    clip_marks[2*(latency+32864)] = 1'b0;
+    clip_marks[2*(latency+32864)+1] = 1'b1;
+
+    cfg.clip_limit = 16'(limit);
+    clip_planned = 1'b1;
+    checks_before = clip_checks;
+    for (int index = 0; index < 2; index++) run_slot(0, PhIdle, pick_length(), 1'b0, 1'b0);
+    run_attempt(1, 0, 0);
+    check(clip_checks == checks_before + 1, "clip count checked in the attempt");
+    check(clip_count == clips, $sformatf("%0d clips in the window, planned %0d", clip_count, clips
+          ));
+    clip_planned = 1'b0;
+  endtask
+
   // wait for an outstanding readback, then stop the strobes and read more
   task automatic run_stopped(int reads);
     int cycle;
@@ -673,6 +743,8 @@ module tb_ec;
     tdr_expected_valid = 1'b0;
     loaded_slot = -1;
     tdr_slot = -1;
+    clip_planned = 1'b0;
+    clip_checks = 0;
     for (int tap = 0; tap < NumEcTaps; tap++) word[tap] = 0;
     for (int tap = 0; tap < 2 * EcSpan; tap++) begin
       echo_tap[tap] = tap < 12 ? 14 - tap : 0;
@@ -735,6 +807,27 @@ module tb_ec;
     run_slot(0, PhIdle, 10, 1'b0, 1'b0);
     check_banks("end of the third attempt");
     run_stopped(4);
+
+    // clip count below, at and above CLIP_LIMIT, in short windows
+    begin
+      int saved_window;
+      int clips;
+      saved_window = window;
+      window = 160;
+      run_clip_attempt(0, 0);
+      run_clip_attempt(1, 0);
+      run_clip_attempt(1, 1);
+      for (int size = 0; size < 2; size++) begin
+        clips = size == 0 ? 2 + draw(20) : 257 + draw(60);
+        run_clip_attempt(clips, clips - 1);
+        run_clip_attempt(clips, clips);
+        run_clip_attempt(clips, clips + 1);
+      end
+      window = saved_window;
+    end
+    run_slot(0, PhIdle, 10, 1'b0, 1'b0);
+    check_banks("end of the clip attempts");
+    check(clip_checks >= 12, $sformatf("%0d clip checks", clip_checks));
 
     $display("ec: readbacks %0d, worst wait %0d slots", read_done, read_worst);
     $display("ec: %0d passed, %0d failed", passed, failed);
