@@ -83,5 +83,10 @@ Weaknesses
   applies them only at slot starts.
 - ``make test`` runs in Verilator. The same testbench builds in the simulator named
   in ``tools/README.rst`` with ``SIM=poppy``, which was run for single tests only.
-- ``make mutants`` builds one unit testbench per mutant and takes about ten
-  minutes on eight cores, longer on two.
+- ``make mutants`` builds one unit testbench per mutant and reruns three
+  equivalence proofs, about ten minutes on eight cores and far longer on two. The
+  whole CI run took about 15 minutes on eight cores, over its ten-minute aim.
+- Two surviving mutants are waived, not proved: M05 and M11 change reset values
+  that are overwritten before they are read, but the k-induction proofs did not
+  finish. The DFE and timing unit testbenches repeat the same checking and random
+  number helpers, which could be shared.
