@@ -182,7 +182,7 @@ Transmit path
 
    * - phase
      - x[n]
-   * - IDLE, QUIET, BACKOFF, FAIL
+   * - IDLE, QUIET, HOLD, BACKOFF, FAIL
      - 0
    * - PROBE, CORRELATE, LOAD
      - PN15
@@ -264,7 +264,8 @@ For the phase machine the front end measures energy in blocks of 64 pairs. For
 each sample e = sat12(res >>> 8) and the block value is the sum of e*e over the 128
 samples, shifted right by 7 (the mean square in LSB^2, at most 2^22). Block
 counting restarts with the pair of the slot in which the phase machine restarts it
-(the first slot of QUIET and the first measuring slot of the residual check).
+(the first slot of QUIET, the first measuring slot of the residual check and the
+first slot of HOLD).
 
 Echo canceller
 --------------
@@ -347,10 +348,12 @@ Filter and LMS
 ~~~~~~~~~~~~~~
 
 A filter slot is a slot from L + 32891 of the attempt on while the phase is LOAD,
-CONVERGE or DATA. In every other slot est is zero. Slot s runs LMS when s and s - 1
-are both filter slots. With ``EC_FREEZE`` set its update cycles still rotate the
-banks and advance h, but leave every word unchanged, so readback keeps finding
-each word at the head. The error is the residual of pair
+HOLD, CONVERGE or DATA. In every other slot est is zero. Slot s runs LMS when s and
+s - 1 are both filter slots. With ``EC_FREEZE`` set, and in every slot of HOLD, its
+update cycles still rotate the banks and advance h, but leave every word unchanged,
+so readback keeps finding each word at the head. The first CONVERGE slot after HOLD
+updates with the residual of the last HOLD pair, which has no step of its own, so
+it rotates without change too. The error is the residual of pair
 s - 1, scaled by the step shift k of that pair:
 
     g_p = sat28((res[s-1][p] * 256) >>> k)
@@ -430,12 +433,27 @@ pulse when pair m belongs to DATA and the phase is still DATA when the decision 
 made (slot m + 2). The decision is made in slot m + 2, so a retrain or link loss at
 a slot boundary cuts the stream cleanly, with no decision repeated or torn.
 
-In master mode the arriving signal's phase is set by the cable, so a main tap on
-the weaker T/2 phase can leave a closed eye that a delay-preserving FFE never
-opens. The rule, not built yet, is that in master mode the main tap starts on the
-phase with the larger mean abs(r) over the first AGC block and the FFE adapts
-freely, while the delay constraint of timing recovery applies in slave mode only.
-Until then ``FFE_MAIN`` must be set for the cable.
+Main tap in master mode
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In master mode (``ROLE`` = 0) nothing moves the sampling phase, so the far end's
+pulse can peak anywhere between two T/2 samples, and a main tap on the weaker phase
+can leave the eye closed. The FFE therefore measures both phases over the first 64
+CONVERGE pairs and moves the main tap to the stronger one:
+
+    A_p = sum over n = m_c .. m_c + 63 of abs(r[n][p])     (18-bit unsigned)
+
+With M the ``FFE_MAIN`` read at m_c, the main tap's phase is p_M = 1 - (M mod 2). If
+A_(1 - p_M) > A_(p_M), the taps are reloaded as a unit tap at M' = M + 1 (M - 1 when
+M is 15), else at M' = M, that is f[M'] = 2^18 and every other tap 0. z[m] for
+m >= m_c + 64 uses the reloaded taps. In master mode the FFE and DFE skip every
+update driven by err[k] with k - m_c < 64, so nothing adapts before the reload,
+and after it both adapt freely. A tie keeps M. For example, with M = 3 (phase 0),
+A_0 = 20,000 and A_1 = 31,000, z[m_c + 64] uses f[4] = 2^18 on the phase-1 samples
+r[m - 2][1].
+
+In slave mode the timing loop moves the sampling instant instead, the main tap
+stays at M, and the 1,024-symbol hold below applies.
 
 Timing recovery
 ---------------
@@ -491,8 +509,9 @@ Phase machine
    * - QUIET
      - 1
      - 0
-     - PROBE after ``QUIET_BLOCKS`` consecutive quiet blocks. Failed attempt
-       (``BUSY``) after ``QUIET_TIMEOUT`` * 1024 slots
+     - PROBE after a quiet window (master) or after the master's probe and a
+       longer quiet window (slave). Failed attempt (``BUSY``) after
+       ``QUIET_TIMEOUT`` * 1024 slots
    * - PROBE
      - 2
      - PN
@@ -504,7 +523,8 @@ Phase machine
    * - LOAD
      - 4
      - PN
-     - CONVERGE when the residual check passes. Failed attempt on clip or residual
+     - CONVERGE (slave) or HOLD (master) when the residual check passes. Failed
+       attempt on clip or residual
    * - CONVERGE
      - 5
      - PCS
@@ -522,13 +542,123 @@ Phase machine
      - 8
      - 0
      - QUIET on START, IDLE on STOP
+   * - HOLD
+     - 9
+     - 0
+     - CONVERGE after ``PEER_BLOCKS`` loud residual blocks. Failed attempt
+       (``TIMEOUT``) on a quiet block among them, or after ``PEER_TIMEOUT`` * 1024
+       slots without a loud block
 
 QUIET
 ~~~~~
 
-A block is quiet when its energy is at most ``QUIET_THR``. A loud block resets the
-count of consecutive quiet blocks. The decision on a block ending with pair n takes
-effect at slot n + 2.
+A block is quiet when its energy is at most ``QUIET_THR``, and loud otherwise. The
+decision on a block ending with pair n takes effect at slot n + 2. ``ROLE`` is taken
+at QUIET entry and selects one of two rules.
+
+A master (``ROLE`` = 0) counts consecutive quiet blocks, and a loud block resets the
+count. PROBE begins when the count reaches ``QUIET_BLOCKS``.
+
+A slave (``ROLE`` = 1) waits for the master's probe and then for the master to fall
+silent in HOLD. Line activity already present at QUIET entry, such as a master still
+in DATA during a retrain, must not count as a probe, so the slave looks for a
+quiet-to-loud change after entry. It steps through four states on the block
+decisions:
+
+.. list-table:: Slave QUIET
+   :header-rows: 1
+
+   * - state
+     - quiet block
+     - loud block
+   * - SEEK_QUIET (at entry)
+     - SEEK_LOUD
+     - stays
+   * - SEEK_LOUD
+     - stays
+     - RUN, run count 1
+   * - RUN
+     - SEEK_LOUD
+     - run count + 1, ARMED with quiet count 0 when it reaches 512
+   * - ARMED
+     - quiet count + 1, PROBE when it reaches ``SLAVE_QUIET``
+     - stays with quiet count 0 while the count is 0, else RUN with run count 1
+
+A run of 512 blocks (32,768 pairs) is shorter than any probe seen whole, which
+lasts at least 96 + 32,767 + L + 28 + 2^``SETTLE_EXP`` + 64 pairs before the master's
+residual check can end it, and longer than any burst of data at a retrain. A loud
+block after quiet blocks in ARMED means that the master failed its residual check
+and probes again, so the slave must see that probe whole too. A ``SLAVE_QUIET`` of
+0 acts as 1. The QUIET timeout applies in every state, and PROBE wins over it in
+the same slot.
+
+HOLD
+~~~~
+
+A master whose residual check passes enters HOLD at the slot where a slave would
+enter CONVERGE. TX is silent, decisions are invalid, the EC keeps filtering with its
+LMS frozen, the DC loop holds, and the energy blocks restart at the first HOLD slot.
+Because the block energy is taken on the residual, the echo of the master's own
+last PN symbols is cancelled and never counts as the slave.
+
+The first loud block starts a count of loud blocks. Every following block must be
+loud, and a quiet one fails the attempt with cause ``TIMEOUT``, because the slave
+has stopped (its residual check failed, or it was reset). When the count reaches
+``PEER_BLOCKS`` (0 acts as 1), CONVERGE begins at slot n + 2 of that block. While no
+loud block has come, the attempt fails with cause ``TIMEOUT`` at the first slot
+start at which the slots counted from HOLD entry reach ``PEER_TIMEOUT`` * 1024, and
+a loud block decided in that slot wins.
+
+Settings for two PHYs
+~~~~~~~~~~~~~~~~~~~~~
+
+Both ends of a link are this block, one with ``ROLE`` = 0 and one with ``ROLE`` = 1,
+and the master always probes first. For every start order to end in DATA on both
+sides, the settings of the two ends must satisfy these relations, where L and
+``SETTLE_EXP`` are the slave's, d is the one-way cable delay in symbols (at most 40
+for 1,000 m) and the backoff and quiet settings are the master's:
+
+.. list-table::
+   :header-rows: 1
+
+   * - relation
+     - why
+     - defaults
+   * - 64 * ``PEER_BLOCKS`` >= L + 32,891 + 2^``SETTLE_EXP`` + 1,024 + 64
+     - the master transmits only after the slave's residual check has ended
+     - 35,840 >= 35,004
+   * - 64 * ``SLAVE_QUIET`` > (2^``WIDTH`` - 1) * ``UNIT`` + 1 + 64 * (``QUIET_BLOCKS`` + 2) + 2d
+     - a master that failed its own check probes again before the slave's window
+       ends
+     - 2,048 > 1,681
+   * - 1,024 * ``PEER_TIMEOUT`` > 64 * (``SLAVE_QUIET`` + 3) + 2d
+     - an armed slave starts its probe before the master gives up
+     - 4,096 > 2,320
+   * - 1,024 * ``QUIET_TIMEOUT`` (slave) > 64 * (``QUIET_BLOCKS`` + 2) + 64 * ``PEER_BLOCKS`` + 64 * ``SLAVE_QUIET``
+     - a slave started with the master sees the whole sequence
+     - 65,536 > 38,528
+
+These orders then converge:
+
+- Both STARTs in one slot, or the master first: the master probes after its quiet
+  window, the slave arms on that probe, and probes once the master is silent in HOLD.
+- The slave first: it waits in QUIET for the master's probe.
+- The slave started during the master's probe, or too late to see a quiet block
+  before it: it sees no quiet-to-loud change, the master's HOLD times out, and the
+  master's retry arms the slave. This costs the master one retry.
+- The slave fails its residual check: its silence fails the master in HOLD, both
+  back off, and the slave arms on the master's next probe.
+- The master fails its residual check: it probes again within its backoff and quiet
+  window, before an armed slave's window ends, and the slave arms again.
+- A retrain from either side: START silences that side, the other sees link loss
+  within one activity window and goes to IDLE with ``LINK_DOWN``. Firmware answers
+  ``LINK_DOWN`` with START. A slave whose START comes after the master's quiet
+  window has ended costs the master one retry, as above.
+
+A slave that reaches CONVERGE waits for the master's first symbols for up to
+64 * ``PEER_BLOCKS`` minus its own probe time, about 900 symbols with the defaults,
+well inside its activity and CONVERGE timeouts. Collisions are resolved by these
+timeouts and the backoff, never by the timing of two clocks.
 
 LOAD and the residual check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -561,7 +691,7 @@ Failed attempts, BACKOFF and FAIL
 A failed attempt latches its cause and sets ``ATTEMPT_FAILED``. With retries left,
 the count is decremented and BACKOFF begins at the same slot boundary. Otherwise
 FAIL begins and ``FAILED`` is set. A spacing violation in QUIET, PROBE, CORRELATE,
-LOAD or CONVERGE is a failed attempt with cause ``SPACING`` at the next slot start.
+LOAD, HOLD or CONVERGE is a failed attempt with cause ``SPACING`` at the next slot start.
 In BACKOFF it only sets ``STROBE_ERR``.
 
 The backoff LFSR is 16 bits, b = {b[14:0], b[15] xor b[14] xor b[12] xor b[3]},
@@ -595,19 +725,6 @@ restart begin at the next slot start. RETRIES_LEFT resets to 0. Every write of
 that boundary and QUIET begins. The phase machine's timers count slots, so a phase
 that waits on slots ends only through strobe loss, START or STOP when strobes stop.
 
-Two PHYs on one line
-~~~~~~~~~~~~~~~~~~~~
-
-This part is not built yet, and the model and RTL follow the table above until it
-is. When both ends of a link use this block, the one that finishes LOAD first
-transmits and keeps the other in QUIET, so neither reaches DATA. The rule is that
-the master probes first. After its residual check passes it holds its taps and
-stays silent in a HOLD phase while the slave probes. It leaves HOLD for CONVERGE a
-fixed time after it first sees far-end energy, long enough for the slave's probe,
-load and residual check. The slave goes from its residual check to CONVERGE as
-now. A master that sees no far-end energy within the QUIET timeout fails the
-attempt with cause TIMEOUT.
-
 Fail causes
 ~~~~~~~~~~~
 
@@ -625,7 +742,7 @@ Fail causes
    * - 3
      - CLIP
    * - 4
-     - TIMEOUT (CONVERGE)
+     - TIMEOUT (CONVERGE, or no slave in HOLD)
    * - 5
      - STROBE_LOSS
    * - 6
@@ -757,6 +874,10 @@ return 0. Unused bits read 0 and ignore writes.
      - ``HEK_DC_CFG``
      - RW
      - [3:0] DC_SHIFT (14)
+   * - 0x68
+     - ``HEK_PEER``
+     - RW
+     - [9:0] PEER_BLOCKS (560), [15:12] PEER_TIMEOUT (4), [23:16] SLAVE_QUIET (32)
 
 Every configuration field is live: it applies from the cycle after the write, with
 three exceptions. ``CONV_LATENCY``, ``PN_SEED`` and ``ROLE`` are sampled when QUIET is
