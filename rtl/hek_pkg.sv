@@ -50,6 +50,8 @@ package hek_pkg;
   localparam int unsigned EnergyBlockPairs = 64;
   localparam int unsigned ActivityWindow = 256;
   localparam int unsigned ResidBlocks = 16;
+  localparam int unsigned ArmBlocks = 512;
+  localparam int unsigned MasterMeasurePairs = 64;
 
   typedef logic signed [1:0] hek_sym_t;
 
@@ -62,7 +64,8 @@ package hek_pkg;
     PhConverge = 4'd5,
     PhData = 4'd6,
     PhBackoff = 4'd7,
-    PhFail = 4'd8
+    PhFail = 4'd8,
+    PhHold = 4'd9
   } hek_phase_e;
 
   typedef enum logic [2:0] {
@@ -240,6 +243,9 @@ package hek_pkg;
     logic [9:0] agc_target;
     logic [14:0] pn_seed;
     logic [3:0] dc_shift;
+    logic [9:0] peer_blocks;
+    logic [3:0] peer_timeout;
+    logic [7:0] slave_quiet;
   } hek_cfg_t;
 
   // one-cycle commands from hek_regs
@@ -296,6 +302,7 @@ package hek_pkg;
   localparam logic [7:0] RegCoefSel = 8'h5C;
   localparam logic [7:0] RegCoefData = 8'h60;
   localparam logic [7:0] RegDcCfg = 8'h64;
+  localparam logic [7:0] RegPeer = 8'h68;
 
   localparam logic [31:0] IdValue = 32'h4845_4B01;
 
@@ -338,7 +345,10 @@ package hek_pkg;
       agc_blocks: 8'd64,
       agc_target: 10'd500,
       pn_seed: 15'h7FFF,
-      dc_shift: 4'd14
+      dc_shift: 4'd14,
+      peer_blocks: 10'd560,
+      peer_timeout: 4'd4,
+      slave_quiet: 8'd32
   };
 
   // gear of a pair counted from the first CONVERGE slot
