@@ -122,10 +122,17 @@ static int far_data(long long k) {
   return (int)(((hash >> 32) * 3ULL) >> 32) - 1;
 }
 
-/* table loading */
+/* table loading, shared with the two-ended line */
+void hek_chan_table_free(struct hek_chan_table *table) {
+  free(table->echo);
+  free(table->far);
+  table->echo = NULL;
+  table->far = NULL;
+}
+
 static void free_table(void) {
-  free(chan.echo);
-  free(chan.far);
+  struct hek_chan_table table = {chan.echo, chan.echo_length, chan.far, chan.far_length, 0.0};
+  hek_chan_table_free(&table);
   free(chan.far_record);
   chan.echo = NULL;
   chan.far = NULL;
@@ -142,7 +149,7 @@ static int read_values(FILE *file, double *values, long count) {
   return 0;
 }
 
-static int load_table(const char *path) {
+int hek_chan_table_read(const char *path, struct hek_chan_table *table) {
   FILE *file = fopen(path, "r");
   if (file == NULL) {
     fprintf(stderr, "hek_chan: cannot open %s\n", path);
@@ -155,8 +162,9 @@ static int load_table(const char *path) {
   int have_echo = 0;
   int have_far = 0;
   int status = 0;
-  chan.echo_length = -1;
-  chan.far_length = -1;
+  memset(table, 0, sizeof *table);
+  table->echo_length = -1;
+  table->far_length = -1;
 
   while (status == 0 && fgets(line, sizeof line, file) != NULL) {
     char key[64];
@@ -172,19 +180,19 @@ static int load_table(const char *path) {
     } else if (strcmp(key, "steps_per_symbol") == 0) {
       steps = strtol(rest, NULL, 10);
     } else if (strcmp(key, "ref_power") == 0) {
-      chan.ref_power = strtod(rest, NULL);
+      table->ref_power = strtod(rest, NULL);
       have_ref = 1;
     } else if (strcmp(key, "echo_length") == 0) {
-      chan.echo_length = strtol(rest, NULL, 10);
+      table->echo_length = strtol(rest, NULL, 10);
     } else if (strcmp(key, "far_length") == 0) {
-      chan.far_length = strtol(rest, NULL, 10);
-    } else if (strcmp(key, "echo") == 0 && chan.echo_length > 0 && !have_echo) {
-      chan.echo = (double *)calloc((size_t)chan.echo_length, sizeof(double));
-      status = chan.echo == NULL ? -1 : read_values(file, chan.echo, chan.echo_length);
+      table->far_length = strtol(rest, NULL, 10);
+    } else if (strcmp(key, "echo") == 0 && table->echo_length > 0 && !have_echo) {
+      table->echo = (double *)calloc((size_t)table->echo_length, sizeof(double));
+      status = table->echo == NULL ? -1 : read_values(file, table->echo, table->echo_length);
       have_echo = 1;
-    } else if (strcmp(key, "far") == 0 && chan.far_length > 0 && !have_far) {
-      chan.far = (double *)calloc((size_t)chan.far_length, sizeof(double));
-      status = chan.far == NULL ? -1 : read_values(file, chan.far, chan.far_length);
+    } else if (strcmp(key, "far") == 0 && table->far_length > 0 && !have_far) {
+      table->far = (double *)calloc((size_t)table->far_length, sizeof(double));
+      status = table->far == NULL ? -1 : read_values(file, table->far, table->far_length);
       have_far = 1;
     } else {
       fprintf(stderr, "hek_chan: %s: unexpected line: %s", path, line);
@@ -201,19 +209,36 @@ static int load_table(const char *path) {
   fclose(file);
 
   if (status == 0 && (steps != STEPS_PER_SYMBOL || !have_ref || !have_echo || !have_far ||
-                      chan.ref_power < 0.0)) {
+                      table->ref_power < 0.0)) {
     fprintf(stderr, "hek_chan: %s: incomplete table\n", path);
     status = -1;
+  }
+  if (status != 0) {
+    fprintf(stderr, "hek_chan: %s: table not loaded\n", path);
+    hek_chan_table_free(table);
+  }
+  return status;
+}
+
+static int load_table(const char *path) {
+  struct hek_chan_table table;
+  int status = hek_chan_table_read(path, &table);
+  if (status == 0) {
+    chan.echo = table.echo;
+    chan.echo_length = table.echo_length;
+    chan.far = table.far;
+    chan.far_length = table.far_length;
+    chan.ref_power = table.ref_power;
   }
 
   /* the launch rings must outlast both responses */
   if (status == 0 && (chan.echo_length > (LAUNCH_RING / 2) * STEPS_PER_SYMBOL ||
                       chan.far_length > (FAR_RING / 2) * STEPS_PER_SYMBOL)) {
     fprintf(stderr, "hek_chan: %s: response longer than %d symbols\n", path, LAUNCH_RING / 2);
+    fprintf(stderr, "hek_chan: %s: table not loaded\n", path);
     status = -1;
   }
   if (status != 0) {
-    fprintf(stderr, "hek_chan: %s: table not loaded\n", path);
     free_table();
   }
   return status;
@@ -320,7 +345,7 @@ void hek_chan_config(const char *key, double value) {
 }
 
 /* signal paths */
-static double table_value(const double *table, long length, double position) {
+double hek_chan_table_value(const double *table, long length, double position) {
   if (position < 0.0 || position > (double)(length - 1)) {
     return 0.0;
   }
@@ -351,7 +376,7 @@ static double echo_at(long long time) {
       continue;
     }
     sum += launch->symbol *
-           table_value(chan.echo, chan.echo_length, (double)delay / TICKS_PER_STEP);
+           hek_chan_table_value(chan.echo, chan.echo_length, (double)delay / TICKS_PER_STEP);
   }
   return chan.echo_gain * sum;
 }
@@ -386,7 +411,7 @@ static double far_at(double time) {
     if (launch->symbol == 0) {
       continue;
     }
-    sum += launch->symbol * table_value(chan.far, chan.far_length, delay / TICKS_PER_STEP);
+    sum += launch->symbol * hek_chan_table_value(chan.far, chan.far_length, delay / TICKS_PER_STEP);
   }
   return chan.far_gain * sum;
 }

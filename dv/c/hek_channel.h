@@ -111,6 +111,22 @@ double hek_chan_echo_tap(int k, int latency);
 /* dac_strobe with the code 2'b10, counted since init */
 int hek_chan_bad_symbols(void);
 
+/* A cable table as read from its file, for the two-ended line as well */
+struct hek_chan_table {
+  double *echo;
+  long echo_length;
+  double *far;
+  long far_length;
+  double ref_power;
+};
+
+/* 0 on success; on failure the table holds nothing */
+int hek_chan_table_read(const char *path, struct hek_chan_table *table);
+void hek_chan_table_free(struct hek_chan_table *table);
+
+/* linear interpolation at a fractional index, 0 outside the table */
+double hek_chan_table_value(const double *table, long length, double position);
+
 #ifdef __cplusplus
 }
 #endif
