@@ -1,6 +1,7 @@
 # Top-level testbench: build with Verilator, run one test or the suite
 #   make test                                    the suite in dv/tests/suite.txt
 #   make test TEST=link CABLE=c1000 PPM=-100 SEED=3
+#   make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3    two blocks back to back (dv/tb/hek_tb2.sv)
 #   make test SIM=poppy TEST=reset_apb           one test in the team simulator (tools/tools.mk)
 
 SIM ?= verilator
@@ -39,16 +40,41 @@ $(SIM_BIN): $(RTL_F) $(RTL_SRC) $(TB_SRC) $(TB_INC) $(DPI_OBJ)
 	  $(abspath $(DPI_OBJ)) -LDFLAGS -lm > $(SIM_DIR)/build.log 2>&1 \
 	  || { tail -40 $(SIM_DIR)/build.log; exit 1; }
 
-.PHONY: test test-build
+# link testbench: a master and a slave over the two-ended line (dv/tb/hek_tb2.sv)
+TB2_TOP := hek_tb2
+TB2_DIR := $(BUILD)/sim2
+TB2_BIN := $(TB2_DIR)/Vhek_tb2
+TB2_SRC := dv/tb/hek_tb_pkg.sv dv/tb/hek_tb2_pkg.sv dv/tb/hek_tb2_end.sv dv/tb/hek_tb2.sv
+TB2_TEST_REGEX := ^(link2|order_.*|sweep2_[0-9]|slave_alone)$$
+TEST_BIN = $(if $(shell echo '$(TEST)' | grep -E '$(TB2_TEST_REGEX)'),$(TB2_BIN),$(SIM_BIN))
+SUITE_LINK_TESTS = $(shell grep -v '^\s*\#' dv/tests/suite.txt | awk '{print $$1}' | grep -E '$(TB2_TEST_REGEX)')
+
+$(TB2_BIN): $(RTL_F) $(RTL_SRC) $(TB2_SRC) $(TB_INC) $(DPI_OBJ)
+	@mkdir -p $(TB2_DIR)
+	verilator $(subst --top-module $(TB_TOP),--top-module $(TB2_TOP),$(VERILATOR_TB_FLAGS)) \
+	  -Mdir $(TB2_DIR) +incdir+dv/tb -f $(RTL_F) $(TB2_SRC) $(abspath $(DPI_OBJ)) -LDFLAGS -lm \
+	  > $(TB2_DIR)/build.log 2>&1 || { tail -40 $(TB2_DIR)/build.log; exit 1; }
+
+# self-test of the two-ended line against the single-ended channel
+LINE_TEST := $(BUILD)/line/line_test
+$(LINE_TEST): dv/c/test/line_test.c dv/c/hek_line.c dv/c/hek_channel.c $(DPI_HDR)
+	@mkdir -p $(dir $@)
+	$(DPI_CC) $(DPI_CFLAGS) dv/c/test/line_test.c dv/c/hek_line.c dv/c/hek_channel.c -lm -o $@
+
+.PHONY: test test-build test-build2 line-test
 test-build: $(SIM_BIN)
+test-build2: $(TB2_BIN)
+line-test: $(LINE_TEST)
+	$(LINE_TEST) dv/tests/cases
 
 ifeq ($(SIM),verilator)
 ifeq ($(TEST),)
-test: $(SIM_BIN)
-	dv/scripts/run_suite.sh $(SIM_BIN) dv/tests/suite.txt $(SIM_DIR)/logs $(JOBS)
+test: $(SIM_BIN) $(if $(SUITE_LINK_TESTS),$(TB2_BIN))
+	LINK_BINARY=$(TB2_BIN) LINK_TESTS='$(TB2_TEST_REGEX)' \
+	  dv/scripts/run_suite.sh $(SIM_BIN) dv/tests/suite.txt $(SIM_DIR)/logs $(JOBS)
 else
-test: $(SIM_BIN)
-	$(SIM_BIN) $(TB_ARGS) +verilator+seed+$(SEED) +verilator+rand+reset+2
+test: $(TEST_BIN)
+	$(TEST_BIN) $(TB_ARGS) +verilator+seed+$(SEED) +verilator+rand+reset+2
 endif
 else
 test:

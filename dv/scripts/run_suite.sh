@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run every test of a suite file and count the results
 # usage: run_suite.sh SIM_BINARY SUITE_FILE LOG_DIR [JOBS]
+# Tests whose names match the regex LINK_TESTS run in LINK_BINARY (the link testbench).
 set -u
 binary=$1
 suite=$2
@@ -16,12 +17,16 @@ rm -f "$logs"/*.log "$logs"/*.rc
 run_one() {
   local name=$1 cable=$2 ppm=$3 seed=$4
   local tag="${name}_${cable}_${ppm}_${seed}"
-  "$binary" +TEST="$name" +CABLE="$cable" +PPM="$ppm" +SEED="$seed" \
+  local test_binary=$binary
+  if [ -n "${LINK_TESTS:-}" ] && [[ $name =~ $LINK_TESTS ]]; then
+    test_binary=${LINK_BINARY:-}
+  fi
+  "$test_binary" +TEST="$name" +CABLE="$cable" +PPM="$ppm" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 > "$logs/$tag.log" 2>&1
   echo $? > "$logs/$tag.rc"
 }
 export -f run_one
-export binary logs
+export binary logs LINK_TESTS LINK_BINARY
 
 grep -v '^\s*#' "$suite" | awk 'NF >= 5 { print $1, $2, $3, $4 }' |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
