@@ -159,12 +159,6 @@ module hek_tb2_end #(
     end
   endfunction
 
-  // model of this end
-  function automatic int model_phase();
-    hek_model_select(End);
-    return hek_model_phase();
-  endfunction
-
   function automatic void flush_streams();
     for (int s = 0; s < int'(SCount); s++) begin
       expected_q[s].delete();
@@ -468,7 +462,7 @@ module hek_tb2_end #(
   endfunction
 
   function automatic void monitor_cycle();
-    hek_model_select(End);
+    hek_tb2_pkg::hek_model_select(End);
     if (!rst_n) begin
       if (model_running || cycle == 0) begin
         hek_model_reset();
