@@ -13,7 +13,7 @@ clock and is written in SystemVerilog for IHP SG13G2.
            raw y │  │ echo estimate        └──── err ──────┤
                  ▼  │                                      ▼
               hek_ecctl ◄──► hek_lanes                  hek_timing ──► pi_*_o
-              schedule,      24 lanes x 8 words         Mueller-Muller
+              schedule,      24 lanes x 8 words         Gardner, 2nd order
               sums, TDR      correlate/filter/LMS
                  ▲
    pcs_tx_*  ──► hek_probe ──► dac_*_o        hek_regs ◄──► APB3, irq_o
@@ -30,6 +30,8 @@ clock and is written in SystemVerilog for IHP SG13G2.
   programmable start lag.
 - Startup phase machine with quiet-window energy detect, residual check, timeouts,
   LFSR backoff and retries, START, STOP and retrain.
+- Slave-mode timing recovery with a Gardner detector on the equalizer input and a
+  second-order loop, 64 phase steps per symbol.
 - Strobe spacing checks on every gap and pair, strobe-loss detection.
 - APB3 registers with one wait state, coefficient readback and one interrupt.
 
