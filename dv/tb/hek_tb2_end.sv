@@ -462,7 +462,7 @@ module hek_tb2_end #(
   endfunction
 
   function automatic void monitor_cycle();
-    hek_tb2_pkg::hek_model_select(End);
+    hek_model_select(End);
     if (!rst_n) begin
       if (model_running || cycle == 0) begin
         hek_model_reset();

@@ -1,4 +1,4 @@
-// Link testbench package: the two-ended line and the model instance select
+// Link testbench package: the two-ended line and the end names
 package hek_tb2_pkg;
 
   // two-ended line
@@ -28,9 +28,6 @@ package hek_tb2_pkg;
   import "DPI-C" function int hek_line_pi_steps(input int end_index);
   import "DPI-C" function longint hek_line_launches(input int end_index);
   import "DPI-C" function int hek_line_bad_symbols(input int end_index);
-
-  // one reference model per end
-  import "DPI-C" function void hek_model_select(input int instance_index);
 
   localparam int NumEnds = 2;
   localparam int EndMaster = 0;
