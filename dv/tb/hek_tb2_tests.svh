@@ -361,6 +361,9 @@ task automatic test_sweep2(int point);
          ));
   expect_phases(EndMaster, "QUIET PROBE CORR LOAD HOLD CONV DATA");
   expect_phases(EndSlave, "QUIET PROBE CORR LOAD CONV DATA");
+  for (int e = 0; e < NumEnds; e++) begin
+    tb_check(snr[e] >= 22.0, $sformatf("%s slicer SNR below 22 dB", end_name(e)));
+  end
 endtask
 
 task automatic run_test();
