@@ -314,6 +314,17 @@ void hek_line_cycle(void) {
   check_end(0, "cycle");
   double cycle_end = (double)(line.cycle + 1) * TICKS_PER_CYCLE;
 
+  /* The DAC takes the symbol strobed in this cycle at a phase-0 instant that
+     falls inside the same cycle. With a 4-cycle strobe gap the phase-0 sample
+     of pair n is taken in slot cycle 2, the cycle of its own DAC strobe. */
+  for (int e = 0; e < HEK_LINE_ENDS; e++) {
+    struct line_end *end = &line.ends[e];
+    if (end->drive_dac_strobe) {
+      end->dac_pending = 1;
+      end->dac_pending_symbol = decode_symbol(end, end->drive_dac_symbol);
+    }
+  }
+
   /* Each end has at most one instant per cycle. They are taken in time order,
      and every launch at or before an instant is made before its sample, so a
      launch at one end reaches every later or simultaneous sample of the other. */
@@ -338,17 +349,13 @@ void hek_line_cycle(void) {
     take_sample(e);
   }
 
-  /* commands registered at the edge */
+  /* phase steps registered at the edge */
   for (int e = 0; e < HEK_LINE_ENDS; e++) {
     struct line_end *end = &line.ends[e];
     if (end->drive_pi_step) {
       double step = symbol_ticks(end) / STEPS_PER_SYMBOL;
       end->next_instant += end->drive_pi_dir ? -step : step;
       end->pi_steps += end->drive_pi_dir ? -1 : 1;
-    }
-    if (end->drive_dac_strobe) {
-      end->dac_pending = 1;
-      end->dac_pending_symbol = decode_symbol(end, end->drive_dac_symbol);
     }
     end->drive_dac_strobe = 0;
     end->drive_pi_step = 0;

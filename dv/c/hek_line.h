@@ -12,7 +12,7 @@ extern "C" {
  * cable's far-end response into the other end's ADC. Both ends use the
  * conventions of the single-ended channel (hek_channel.h): ticks of T/320 of
  * end 0's clock, a clock cycle of 32 ticks, a sample taken in cycle c returned
- * for cycle c + 1, DAC launches on the next phase-0 instant, the converter
+ * for cycle c + 1, the converter
  * latency in front of the echo table, Gaussian noise against the table's
  * ref_power, and rounding half up with clipping to -2048..2047.
  *
@@ -26,6 +26,13 @@ extern "C" {
  * path delay set on the receiving end (0 by default). Every term is evaluated
  * at its true launch and sample instants, and the samples of both ends within
  * one cycle are taken in time order, so a launch is seen by every later sample.
+ *
+ * DAC launch. Unlike the single-ended channel, a DAC strobe in cycle c is
+ * converted at the first phase-0 instant at or after the start of cycle c, so
+ * a phase-0 sample taken in the strobe's own cycle (a 4-cycle strobe gap before
+ * it, which a converter at a ppm offset brings every thousand slots or so)
+ * still launches the symbol of its pair. Phase steps apply after the cycle as
+ * in the channel.
  *
  * Each cycle: hek_line_drive() for both ends with their outputs of that cycle,
  * then hek_line_cycle(), then hek_line_adc() for each end's inputs of the next

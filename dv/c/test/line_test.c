@@ -205,6 +205,16 @@ static void check_slave_end(const char *path, double ppm, double delay, long cyc
     int pi_dir = (cycle / 2000) % 2;
     double cycle_end = (double)(cycle + 1) * TICKS_PER_CYCLE;
 
+    /* a DAC strobe applies to instants of its own cycle */
+    if (master_dac) {
+      pending_master = 1;
+      pending_master_symbol = master_symbol;
+    }
+    if (slave_dac) {
+      pending_slave = 1;
+      pending_slave_symbol = slave_symbol;
+    }
+
     /* expected samples of this cycle, in time order like the line */
     int master_due = master_instant < cycle_end;
     int slave_due = slave_instant < cycle_end;
@@ -262,18 +272,10 @@ static void check_slave_end(const char *path, double ppm, double delay, long cyc
       compared++;
     }
 
-    /* commands at the edge */
+    /* steps at the edge */
     if (pi_step) {
       slave_instant += pi_dir ? -symbol / 64.0 : symbol / 64.0;
       steps += pi_dir ? -1 : 1;
-    }
-    if (master_dac) {
-      pending_master = 1;
-      pending_master_symbol = master_symbol;
-    }
-    if (slave_dac) {
-      pending_slave = 1;
-      pending_slave_symbol = slave_symbol;
     }
   }
   CHECK(hek_line_pi_steps(1) == steps, "end 1 steps %d, expected %d", hek_line_pi_steps(1), steps);
