@@ -65,8 +65,8 @@ module hek_tb2;
     if (test_done) return;
     test_done = 1'b1;
     if (reason != "") $display("NOTE %s", reason);
-    $display("PHASES master: %s", master.phase_text());
-    $display("PHASES slave: %s", slave.phase_text());
+    $display("PHASES master: %s", master.phase_times());
+    $display("PHASES slave: %s", slave.phase_times());
     if (total_errors() == 0) begin
       $display("VERDICT %s cable=%s ppm=%0.1f seed=%0d cycles=%0d: PASSED", test_name, cable_name,
                ppm, seed, cycle);

@@ -148,6 +148,7 @@ module hek_tb2_end #(
   bit firmware_on;
   bit firmware_busy;
   int irq_seen[NumIrq];
+  int causes[$];
   int restarts;
 
   function automatic void end_init(int run_seed);
@@ -514,6 +515,9 @@ module hek_tb2_end #(
 
   task automatic firmware();
     logic [31:0] status;
+    int phase;
+    int retries_left;
+    int cause;
     firmware_busy = 1'b1;
     apb_write(addr_irq_enable, FirmwareIrqs);
     while (firmware_on) begin
@@ -522,6 +526,12 @@ module hek_tb2_end #(
       apb_read(addr_irq_status, status);
       apb_write(addr_irq_status, status & FirmwareIrqs);
       for (int b = 0; b < NumIrq; b++) if (status[b]) irq_seen[b]++;
+      if (status[IrqAttemptFailed] || status[IrqFailed]) begin
+        read_status(phase, retries_left, cause);
+        causes.push_back(cause);
+        $display("NOTE %s cycle %0d: attempt failed with cause %0d, phase %0d, %0d retries left",
+                 name, cycle, cause, phase, retries_left);
+      end
       if (status[IrqLinkDown]) begin
         train_start(3);
         restarts++;
@@ -554,6 +564,19 @@ module hek_tb2_end #(
     string text;
     text = "";
     foreach (phase_log[i]) text = {text, i == 0 ? "" : " ", phase_short(phase_log[i])};
+    return text;
+  endfunction
+
+  // the same with the cycle of each change, for the log
+  function automatic string phase_times();
+    string text;
+    text = "";
+    foreach (phase_log[i]) begin
+      text = {
+        text,
+        $sformatf("%s%s@%0d", i == 0 ? "" : " ", phase_short(phase_log[i]), phase_log_cycle[i])
+      };
+    end
     return text;
   endfunction
 

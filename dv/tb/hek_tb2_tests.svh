@@ -332,6 +332,30 @@ task automatic test_slave_alone();
          "slave_alone %s: slave phases %s, cause %0d", cable_name, slave.phase_text(), cause));
 endtask
 
+// A master alone whose own converter runs at PPM from the block's clock, so its
+// slots are 9 cycles now and then: its residual check must pass into HOLD, and
+// HOLD must time out with no slave. The slave stays in reset.
+task automatic test_master_alone();
+  bit reached;
+  cycle_budget = 1_500_000;
+  hek_line_config(EndSlave, "ppm", 0.0);
+  hek_line_config(EndMaster, "ppm", ppm);
+  repeat (4) @(posedge clk);
+  master.rst_n <= 1'b1;
+  repeat (2) @(posedge clk);
+  master.bring_up(1'b1);
+  wait_end_phase(EndMaster, PhHold, 1_000_000, reached);
+  tb_check(reached, "the master did not reach HOLD");
+  wait_end_phase(EndMaster, PhBackoff, 100_000, reached);
+  tb_check(reached, "the master's HOLD did not time out");
+  repeat (200) @(posedge clk);
+  tb_check(master.causes.size() == 1 && master.causes[0] == int'(CauseTimeout), $sformatf(
+           "master causes %p, expected one TIMEOUT", master.causes));
+  expect_phases(EndMaster, "QUIET PROBE CORR LOAD HOLD BACKOFF");
+  figure($sformatf(
+         "master_alone %s %0.1f ppm: master phases %s", cable_name, ppm, master.phase_text()));
+endtask
+
 // Master-mode main tap: the slave-to-master path gets an extra delay of
 // point/8 symbol, so the far end's pulse reaches the master's samples at eight
 // places across one symbol.
@@ -380,6 +404,7 @@ task automatic run_test();
     "order_retrain_slave": test_order_retrain(EndSlave);
     "order_slave_reset": test_order_slave_reset();
     "slave_alone": test_slave_alone();
+    "master_alone": test_master_alone();
     default: begin
       if (test_name.len() == 8 && test_name.substr(0, 6) == "sweep2_") begin
         point = test_name.substr(7, 7).atoi();
