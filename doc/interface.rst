@@ -458,22 +458,23 @@ Main tap in master mode
 
 In master mode (``ROLE`` = 0) nothing moves the sampling phase, so the far end's
 pulse can peak anywhere between two T/2 samples, and a main tap on the weaker phase
-can leave the eye closed. The FFE therefore measures both phases over the first 64
+can leave the eye closed. The FFE therefore measures both phases over the first 256
 CONVERGE pairs and moves the main tap to the stronger one:
 
-    A_p = sum over n = m_c .. m_c + 63 of abs(r[n][p])     (18-bit unsigned)
+    A_p = sum over n = m_c .. m_c + 255 of abs(r[n][p])     (20-bit unsigned)
 
 With M the ``FFE_MAIN`` read at m_c, the main tap's phase is p_M = 1 - (M mod 2). If
 A_(1 - p_M) > A_(p_M), the taps are reloaded as a unit tap at M' = M + 1 (M - 1 when
 M is 15), else at M' = M, that is f[M'] = 2^18 and every other tap 0. z[m] for
-m >= m_c + 64 uses the reloaded taps. In master mode the FFE and DFE skip every
-update driven by err[k] with k - m_c < 64, so nothing adapts before the reload,
-and after it both adapt freely. A tie keeps M. For example, with M = 3 (phase 0),
-A_0 = 20,000 and A_1 = 31,000, z[m_c + 64] uses f[4] = 2^18 on the phase-1 samples
-r[m - 2][1].
+m >= m_c + 256 uses the reloaded taps. A tie keeps M. In both modes the FFE and
+DFE skip every update driven by err[k] with k - m_c < 1024 (below), so nothing has
+adapted before the reload. For example, with M = 3 (phase 0), A_0 = 80,000 and
+A_1 = 124,000, z[m_c + 256] uses f[4] = 2^18 on the phase-1 samples r[m - 2][1].
 
-In slave mode the timing loop moves the sampling instant instead, the main tap
-stays at M, and the 1,024-symbol hold below applies.
+The window is 256 pairs because 64 pairs picked the wrong phase on some seeds of
+the 1,000 m cable in the double-precision twin, and the hold is 1,024 symbols
+because starting the equalizer before the AGC has settled converged unreliably. In slave mode the timing loop moves the sampling
+instant instead, and the main tap stays at M.
 
 Timing recovery
 ---------------
@@ -498,8 +499,9 @@ slot m + 2. integ and pacc are cleared at the first CONVERGE slot, and the loop
 holds them while it does not run. With the default ``KI_SHIFT`` of 13 the
 integrator covers about 240 ppm.
 
-In slave mode the FFE and DFE skip every update driven by err[k] with
-k - m_c < 1024, so the loop settles before the equalizer adapts. Without this hold,
+In both modes the FFE and DFE skip every update driven by err[k] with
+k - m_c < 1024. In slave mode this lets the loop settle before the equalizer
+adapts. Without this hold,
 the FFE can rebuild a delayed pulse faster than the loop moves, and the loop loses
 its reference. The gear ages still count from m_c.
 

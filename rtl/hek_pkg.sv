@@ -51,7 +51,7 @@ package hek_pkg;
   localparam int unsigned ActivityWindow = 256;
   localparam int unsigned ResidBlocks = 16;
   localparam int unsigned ArmBlocks = 512;
-  localparam int unsigned MasterMeasurePairs = 64;
+  localparam int unsigned MasterMeasurePairs = 256;
 
   typedef logic signed [1:0] hek_sym_t;
 
