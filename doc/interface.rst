@@ -473,8 +473,9 @@ A_1 = 124,000, z[m_c + 256] uses f[4] = 2^18 on the phase-1 samples r[m - 2][1].
 
 The window is 256 pairs because 64 pairs picked the wrong phase on some seeds of
 the 1,000 m cable in the double-precision twin, and the hold is 1,024 symbols
-because starting the equalizer before the AGC has settled converged unreliably. In slave mode the timing loop moves the sampling
-instant instead, and the main tap stays at M.
+because starting the equalizer before the AGC has settled converged unreliably.
+In slave mode the timing loop moves the sampling instant instead, and the main
+tap stays at M.
 
 Timing recovery
 ---------------
