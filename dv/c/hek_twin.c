@@ -35,6 +35,8 @@ struct hek_twin {
   long long eq_first;
   long long eq_last;
   int eq_active;
+  int main_tap;
+  double main_sum[2];
   int was_data;
 
   double erle_echo;
@@ -45,6 +47,29 @@ struct hek_twin {
 };
 
 static struct hek_twin twin;
+
+/* Master-mode main tap: HEK_TWIN_MAIN_SPEC is the rule of the specification,
+   the others are study variants. */
+static int main_rule = HEK_TWIN_MAIN_SPEC;
+
+/* Recursive echo tail beyond the span, a study option (off unless configured).
+   Tap limits of the gain rule in Q.8 units: 1/4 LSB and 32 LSB. */
+#define HEK_TWIN_TAIL_FLOOR 64.0
+#define HEK_TWIN_TAIL_CEILING 8192.0
+
+static struct {
+  int mode;
+  int shift;
+  int fraction;
+  int early;
+  int precharge;
+  int override[2];
+  double override_gain[2];
+  double gain[2];
+  long long gain_q8[2];
+  double state[2];
+  long long state_fixed[2];
+} tail;
 
 static long long ring(long long n) { return n & (HEK_EQ_RING - 1); }
 
@@ -58,6 +83,67 @@ static int twin_d(const struct hek_twin *t, long long n) {
   return t->d_ring[ring(n)];
 }
 
+/* tail */
+
+/* One slot of the tail, fed by the symbol that has just left the span. The
+   fixed form floors the shift like the hardware would, with the state kept
+   in Q.8 units plus its own fraction bits. */
+static double tail_step(const struct hek_model *m, int p) {
+  int x;
+  if (tail.mode == HEK_TWIN_TAIL_OFF) return 0.0;
+  x = hek_m_x(m, m->slot - 1 - m->latency - HEK_SPAN);
+  if (tail.mode == HEK_TWIN_TAIL_FIXED) {
+    long long state = tail.state_fixed[p];
+    state = state - hek_asr(state, tail.shift) + x * (tail.gain_q8[p] << tail.fraction);
+    tail.state_fixed[p] = state;
+    return (double)hek_asr(state, tail.fraction) / 256.0;
+  }
+  tail.state[p] = tail.state[p] - ldexp(tail.state[p], -tail.shift) + x * tail.gain[p];
+  return tail.state[p];
+}
+
+/* Gain from the last four taps of a phase (oldest last), in Q.8 units. The
+   taps must share a sign, fall monotonically, stay between 1/4 and 32 LSB,
+   and drop over the three symbols by 2 to 16 times the last tap's own
+   step m3 >> K. Anything else, a reflection in the last taps above all,
+   gives no tail. */
+static double tail_gain_rule(const double tap[4], int shift, int fixed) {
+  double magnitude[4];
+  double step;
+  double drop;
+  int sign = tap[3] > 0.0 ? 1 : -1;
+  int i;
+  for (i = 0; i < 4; i++) {
+    if ((tap[i] > 0.0 ? 1 : -1) != sign || tap[i] == 0.0) return 0.0;
+    magnitude[i] = fabs(tap[i]);
+    if (i > 0 && magnitude[i] > magnitude[i - 1]) return 0.0;
+  }
+  if (magnitude[0] >= HEK_TWIN_TAIL_CEILING || magnitude[3] < HEK_TWIN_TAIL_FLOOR) return 0.0;
+  step = fixed ? floor(ldexp(magnitude[3], -shift)) : ldexp(magnitude[3], -shift);
+  drop = magnitude[0] - magnitude[3];
+  if (drop < 2.0 * step || drop > 16.0 * step) return 0.0;
+  return sign * (magnitude[3] - step);
+}
+
+static void tail_load(const struct hek_twin *t, const struct hek_model *m) {
+  int p;
+  for (p = 0; p < 2; p++) {
+    double tap[4];
+    int i;
+    tail.state[p] = 0.0;
+    tail.state_fixed[p] = 0;
+    for (i = 0; i < 4; i++) {
+      int k = HEK_TAPS - 8 + 2 * i + p;
+      tap[i] = tail.mode == HEK_TWIN_TAIL_FIXED ? (double)hek_asr(m->word[k], 8) : 256.0 * t->word[k];
+    }
+    tail.gain[p] = tail_gain_rule(tap, tail.shift, tail.mode == HEK_TWIN_TAIL_FIXED) / 256.0;
+    if (tail.override[p]) tail.gain[p] = tail.override_gain[p];
+    if (tail.mode == HEK_TWIN_TAIL_OFF) tail.gain[p] = 0.0;
+    tail.gain_q8[p] = llround(256.0 * tail.gain[p]);
+  }
+  tail.precharge = tail.early;
+}
+
 /* slot start: estimate, equalizer update for s - 3 */
 static void on_slot_start(struct hek_model *m, void *user) {
   struct hek_twin *t = user;
@@ -69,19 +155,29 @@ static void on_slot_start(struct hek_model *m, void *user) {
       double sum = 0.0;
       int j;
       for (j = 0; j < HEK_SPAN; j++) sum += t->word[2 * j + p] * hek_m_x(m, s - 1 - m->latency - j);
-      t->est[p] = sum;
+      t->est[p] = sum + tail_step(m, p);
     }
+    tail.precharge = 0;
+  } else if (tail.precharge) {
+    t->est[0] = 0.0;
+    t->est[1] = 0.0;
+    tail_step(m, 0);
+    tail_step(m, 1);
   } else {
     t->est[0] = 0.0;
     t->est[1] = 0.0;
+    tail.state[0] = tail.state[1] = 0.0;
+    tail.state_fixed[0] = tail.state_fixed[1] = 0;
   }
 
   if (t->eq_active && k >= t->eq_first && k <= t->eq_last) {
     double error = t->err_ring[ring(k)];
     int sign = error > 0.0 ? 1 : (error < 0.0 ? -1 : 0);
     long long age = k - t->eq_first;
-    /* the slave-mode hold of the specification, as in the model */
+    /* the slave-mode hold of the specification, as in the model, and the
+       master-mode hold until the main tap is placed */
     int held = m->role == 1 && age < HEK_EQ_HOLD;
+    if (m->role == 0 && main_rule != HEK_TWIN_MAIN_OFF && age < HEK_TWIN_MAIN_PAIRS) held = 1;
     int i;
     if (held) sign = 0;
     if (!(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
@@ -150,7 +246,27 @@ static void on_sample(struct hek_model *m, void *user, int p, int y, int tag) {
     double r = res * gain;
     t->r_ring[ring(n)][p] = r;
     t->agc_sum += fabs(r);
+    if (n - t->eq_first < HEK_TWIN_MAIN_PAIRS) t->main_sum[p] += fabs(r);
   }
+}
+
+/* Reload the FFE as a unit tap on the stronger phase, from the sums of the
+   first pairs. M' = M + 1 stays on the later side (M - 1 at the last tap),
+   the variants take the other side. */
+static void main_tap_place(struct hek_twin *t) {
+  int main_tap = t->main_tap;
+  int main_phase = 1 - (main_tap & 1);
+  int i;
+  if (main_rule == HEK_TWIN_MAIN_OFF) return;
+  if (t->main_sum[1 - main_phase] > t->main_sum[main_phase]) {
+    if (main_rule == HEK_TWIN_MAIN_EARLIER) {
+      main_tap = main_tap == 0 ? 1 : main_tap - 1;
+    } else {
+      main_tap = main_tap == HEK_FFE_TAPS - 1 ? main_tap - 1 : main_tap + 1;
+    }
+  }
+  for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] = i == main_tap ? 1.0 : 0.0;
+  t->main_tap = main_tap;
 }
 
 static void eq_symbol(struct hek_twin *t, long long n, int tag) {
@@ -160,6 +276,7 @@ static void eq_symbol(struct hek_twin *t, long long n, int tag) {
   int d;
   int i;
   if (!t->eq_active || n < t->eq_first) return;
+  if (t->schedule.role == 0 && n == t->eq_first + HEK_TWIN_MAIN_PAIRS) main_tap_place(t);
   for (i = 0; i < HEK_FFE_TAPS; i++) z += t->ffe[i] * twin_r(t, n - i / 2, 1 - (i & 1));
   q = z;
   for (i = 1; i <= HEK_DFE_TAPS; i++) q -= t->dfe[i] * twin_d(t, n - i);
@@ -204,7 +321,6 @@ static void on_load_pass(struct hek_model *m, void *user) {
   double c[2];
   int p;
   int k;
-  (void)m;
   for (p = 0; p < 2; p++) {
     double r_sum = 0.0;
     int j;
@@ -214,6 +330,7 @@ static void on_load_pass(struct hek_model *m, void *user) {
   }
   for (k = 0; k < HEK_TAPS; k++) t->word[k] = (t->word[k] + c[k & 1]) / 32768.0;
   t->dc = (q[0] + q[1]) / 65536.0;
+  tail_load(t, m);
 }
 
 static void on_converge_start(struct hek_model *m, void *user) {
@@ -222,6 +339,9 @@ static void on_converge_start(struct hek_model *m, void *user) {
   int i;
   for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] = i == main_tap ? 1.0 : 0.0;
   for (i = 0; i <= HEK_DFE_TAPS; i++) t->dfe[i] = 0.0;
+  t->main_tap = main_tap;
+  t->main_sum[0] = 0.0;
+  t->main_sum[1] = 0.0;
   memset(t->r_ring, 0, sizeof(t->r_ring));
   memset(t->d_ring, 0, sizeof(t->d_ring));
   memset(t->err_ring, 0, sizeof(t->err_ring));
@@ -238,6 +358,37 @@ static struct hek_twin *the_twin(void) {
   if (!twin.ready) hek_twin_reset();
   return &twin;
 }
+
+void hek_twin_tail_config(int mode, int shift, int fraction_bits) {
+  if (mode < HEK_TWIN_TAIL_OFF || mode > HEK_TWIN_TAIL_FIXED || shift < 1 || shift > 7 || fraction_bits < 0 ||
+      fraction_bits > 16) {
+    fprintf(stderr, "hek_twin: bad tail setting %d %d %d\n", mode, shift, fraction_bits);
+    abort();
+  }
+  tail.mode = mode;
+  tail.shift = shift;
+  tail.fraction = fraction_bits;
+}
+
+void hek_twin_main_rule(int rule) {
+  if (rule < HEK_TWIN_MAIN_OFF || rule > HEK_TWIN_MAIN_EARLIER) {
+    fprintf(stderr, "hek_twin: bad main tap rule %d\n", rule);
+    abort();
+  }
+  main_rule = rule;
+}
+
+int hek_twin_main_tap(void) { return the_twin()->main_tap; }
+
+void hek_twin_tail_early(int on) { tail.early = on != 0; }
+
+void hek_twin_tail_override(int p, double gain) {
+  if (p < 0 || p > 1) return;
+  tail.override[p] = 1;
+  tail.override_gain[p] = gain;
+}
+
+double hek_twin_tail_gain(int p) { return p >= 0 && p < 2 ? tail.gain[p] : 0.0; }
 
 void hek_twin_reset(void) {
   struct hek_twin *t = &twin;
@@ -271,6 +422,11 @@ void hek_twin_truth(double echo) {
   t->erle_echo += echo * echo;
   t->erle_error += error * error;
   t->erle_samples++;
+}
+
+double hek_twin_residual(void) {
+  struct hek_twin *t = the_twin();
+  return t->res[1 - t->schedule.strobe_phase];
 }
 
 void hek_twin_measure_start(void) {

@@ -14,8 +14,37 @@ void hek_twin_apb_write(int addr, unsigned data);
  * true echo of that sample (LSB); sums restart on hek_twin_measure_start. */
 void hek_twin_truth(double echo);
 void hek_twin_measure_start(void);
+
+/* residual y - dc - est of the sample of the last strobe cycle (LSB) */
+double hek_twin_residual(void);
 double hek_twin_erle_db(void);
 double hek_twin_snr_db(void);
+
+/* Main tap in master mode: HEK_TWIN_MAIN_SPEC (the default) sums abs(r) per
+ * phase over the first HEK_TWIN_MAIN_PAIRS CONVERGE pairs and moves the unit
+ * tap to FFE_MAIN + 1 when the other phase is stronger, holding FFE and DFE
+ * updates until then. HEK_TWIN_MAIN_EARLIER moves it to FFE_MAIN - 1 instead,
+ * and HEK_TWIN_MAIN_OFF keeps FFE_MAIN with no hold. hek_twin_main_tap gives
+ * the unit tap's index after the move. */
+enum { HEK_TWIN_MAIN_OFF = 0, HEK_TWIN_MAIN_SPEC = 1, HEK_TWIN_MAIN_EARLIER = 2 };
+#define HEK_TWIN_MAIN_PAIRS 64
+void hek_twin_main_rule(int rule);
+int hek_twin_main_tap(void);
+
+/* Echo tail beyond the span, off after reset. Each phase p adds a state
+ * t_p = t_p - t_p * 2^-shift + g_p * x (x the TX symbol that has just left
+ * the span) to its estimate in filter slots, with g_p taken from the last
+ * four loaded taps of the phase at the load pass (0 unless they share a sign
+ * and decay at about the rate 2^-shift). HEK_TWIN_TAIL_FIXED derives g_p from
+ * the model's Q11.8 words and keeps t_p in Q.8 with fraction_bits more.
+ * hek_twin_tail_override fixes g_p (LSB) for later loads instead, and
+ * hek_twin_tail_early(1) runs the tail from the slot after the load pass
+ * rather than from the first filter slot, adding it only in filter slots. */
+enum { HEK_TWIN_TAIL_OFF = 0, HEK_TWIN_TAIL_FLOAT = 1, HEK_TWIN_TAIL_FIXED = 2 };
+void hek_twin_tail_config(int mode, int shift, int fraction_bits);
+void hek_twin_tail_override(int p, double gain);
+void hek_twin_tail_early(int on);
+double hek_twin_tail_gain(int p);
 
 /* accessors */
 int hek_twin_phase(void);
