@@ -67,3 +67,41 @@ unit:
 # the planted test bugs of dv/mutants, each against the test in its row
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
+
+# Studies on the double-precision twin (gcc -O2, no testbench)
+#   make twin-tail JOBS=2      echo tail beyond the span, every cable, three seeds
+#   make twin-master JOBS=2    master-mode far-end phase sweep with the main-tap rule
+#   make twin-timing JOBS=2    Gardner against Mueller-Muller, slave mode, c1000 at +-100 ppm
+TWIN_DIR := $(BUILD)/twin
+TWIN_CFLAGS := -O2 -std=c11 -Wall -Wextra -Isw -Idv/c
+TWIN_LIB := dv/c/hek_channel.c $(wildcard dv/c/hek_model*.c) dv/c/hek_twin.c
+TWIN_SEEDS ?= 7 11 13
+TWIN_CABLES ?= c1000 c300_stub short c_tail c1000_open
+TWIN_FAR_CABLES ?= c_noecho short c300_stub c1000 c_tail
+TWIN_PHASES ?= 0 0.125 0.25 0.375 0.5 0.625 0.75 0.875
+TWIN_RULE ?= spec
+
+$(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
+	@mkdir -p $(dir $@)
+	$(DPI_CC) $(TWIN_CFLAGS) $(TWIN_LIB) $< -lm -o $@
+
+.PHONY: twin-tail twin-master twin-timing
+# designs: none, the buildable rule (gain from the last taps, fixed point) in
+# both starts, its float twin, and the least-squares gain from the table as a
+# ceiling that no gain rule can pass
+twin-tail: $(TWIN_DIR)/tail_study
+	@$< --header 1
+	@for cable in $(TWIN_CABLES); do for seed in $(TWIN_SEEDS); do \
+	  for design in "off" "fixed --start filter" "fixed" "float" "fixed --fraction 2" "ceiling"; do \
+	    echo "--cable $$cable --seed $$seed --shift 4 --start load --design $$design"; \
+	  done; done; done | xargs -P $(JOBS) -L 1 $< | sort -s -k1,1 -k3,3 -k6,6 -k5,5n -k2,2n
+
+twin-master: $(TWIN_DIR)/twin_study
+	@printf '%-10s %9s %8s %6s %10s %8s %8s %8s\n' cable far_phase main_tap data to_data snr_db errors symbols
+	@for cable in $(TWIN_FAR_CABLES); do for phase in $(TWIN_PHASES); do \
+	  echo "--cable $$cable --chan far_phase=$$phase"; done; done \
+	| xargs -P $(JOBS) -L 1 sh -c '$< --test master --seed 1 --symbols 50000 --follow twin \
+	    --main-rule $(TWIN_RULE) --write CONVERGE=0x00400AFF "$$@" > $(TWIN_DIR)/master.$$$$.log \
+	    && sed -n "s/^ROW //p" $(TWIN_DIR)/master.$$$$.log | grep . && rm -f $(TWIN_DIR)/master.$$$$.log' sh \
+	  > $(TWIN_DIR)/master.rows
+	@sort -s -k1,1 -k2,2n $(TWIN_DIR)/master.rows

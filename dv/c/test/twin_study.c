@@ -53,6 +53,8 @@ static struct {
   int pulse;
   long long sweep;
   int follow_twin;
+  int main_rule;
+  int twin_steps_only;
   long long eq_hold;
   char chan_key[MAX_OPTIONS][32];
   double chan_value[MAX_OPTIONS];
@@ -152,6 +154,7 @@ static void usage(void) {
           "  [--seed N] [--symbols N] [--window N] [--noise-db X] [--write REG=VALUE]...\n"
           "  [--loop 0|1] [--symmetric PAIRS] [--hold N] [--trace N] [--pulse 0|1] [--cases DIR]\n"
           "  [--timing KEY=VALUE]... [--chan KEY=VALUE]... [--eq-hold N] [--sweep N] [--follow model|twin]\n"
+          "  [--main-rule off|spec|earlier] [--steps both|twin]\n"
           "REG is a register name (EC_GEAR, FFE_GEAR, CTRL, ...) or a byte offset.\n");
   exit(2);
 }
@@ -191,6 +194,7 @@ static void parse_options(int argc, char **argv) {
   opt.noise_db = -60.0;
   opt.trace = 0;
   opt.ctrl = HEK_CTRL_RESET;
+  opt.main_rule = HEK_TWIN_MAIN_SPEC;
   for (i = 1; i < argc; i++) {
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
     if (value == NULL) usage();
@@ -229,6 +233,24 @@ static void parse_options(int argc, char **argv) {
       opt.pulse = atoi(value);
     } else if (strcmp(argv[i], "--sweep") == 0) {
       opt.sweep = atoll(value);
+    } else if (strcmp(argv[i], "--main-rule") == 0) {
+      if (strcmp(value, "off") == 0) {
+        opt.main_rule = HEK_TWIN_MAIN_OFF;
+      } else if (strcmp(value, "spec") == 0) {
+        opt.main_rule = HEK_TWIN_MAIN_SPEC;
+      } else if (strcmp(value, "earlier") == 0) {
+        opt.main_rule = HEK_TWIN_MAIN_EARLIER;
+      } else {
+        usage();
+      }
+    } else if (strcmp(argv[i], "--steps") == 0) {
+      if (strcmp(value, "twin") == 0) {
+        opt.twin_steps_only = 1;
+      } else if (strcmp(value, "both") == 0) {
+        opt.twin_steps_only = 0;
+      } else {
+        usage();
+      }
     } else if (strcmp(argv[i], "--follow") == 0) {
       if (strcmp(value, "twin") == 0) {
         opt.follow_twin = 1;
@@ -505,7 +527,7 @@ static void run_cycle(void) {
   }
   while (hek_model_pop(HEK_S_TXREQ, &index, &a, &b, &c)) sim.pcs_symbol = random_pam3();
   while (hek_model_pop(HEK_S_STEP, &index, &a, &b, &c)) {
-    if (!pi_step) {
+    if (!pi_step && !opt.twin_steps_only) {
       pi_step = 1;
       pi_dir = (int)a;
     }
@@ -740,6 +762,17 @@ static void print_loop(long long first, long long last) {
          hek_twin_ffe_tap(main_tap), hek_twin_ffe_tap(main_tap + 1));
 }
 
+/* one row of a sweep table, from the twin's figures */
+static void print_row(int data, long long to_data, double snr_db, long long errors, long long symbols) {
+  double far_phase = 0.0;
+  int i;
+  for (i = 0; i < opt.chan_count; i++) {
+    if (strcmp(opt.chan_key[i], "far_phase") == 0) far_phase = opt.chan_value[i];
+  }
+  printf("ROW %-10s %9.3f %8d %6s %10lld %8.2f %8lld %8lld\n", opt.cable_name, far_phase, hek_twin_main_tap(),
+         data ? "yes" : "no", to_data, snr_db, errors, symbols);
+}
+
 static void report(void) {
   long long probe_end = sim.probe_slot >= 0 ? sim.probe_slot + PROBE_END : -1;
   printf("cable %s ppm %+.1f seed %d role %d loop %d symmetric %d\n", opt.cable_name, opt.ppm,
@@ -752,6 +785,7 @@ static void report(void) {
          hek_model_phase(), hek_model_cause());
   if (sim.converge_slot < 0) {
     printf("RESULT no CONVERGE: phase %d cause %d\n", hek_model_phase(), hek_model_cause());
+    if (opt.study != STUDY_PROBE_INIT) print_row(0, -1, -999.0, -1, 0);
     return;
   }
 
@@ -824,6 +858,8 @@ static void report(void) {
     if (last - first + 1 < 2 * SYNC_SYMBOLS) {
       printf("RESULT %s %s too few symbols to measure (%lld)\n", opt.study_name, opt.cable_name,
              last - first + 1);
+      print_row(sim.twin_data_slot >= 0, sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, -999.0, -1,
+                0);
       return;
     }
     model = measure_symbols(sim.d_model, sim.e_model, first, last);
@@ -836,11 +872,13 @@ static void report(void) {
     printf("symbols %lld from %s: model snr %.2f dB errors %lld, twin snr %.2f dB errors %lld (unknown far %lld), targets 22 dB and 0 errors\n",
            model.count, sim.data_slot >= 0 ? "DATA entry" : "converge + 60000", model.snr_db,
            model.errors, twin.snr_db, twin.errors, model.unknown);
-    printf("RESULT %s %s ppm %+.0f data_at %lld twin_data_at %lld snr %.2f/%.2f errors %lld/%lld symbols %lld pi_steps %d\n",
-           opt.study_name, opt.cable_name, opt.ppm,
+    printf("RESULT %s %s ppm %+.0f main_tap %d data_at %lld twin_data_at %lld snr %.2f/%.2f errors %lld/%lld symbols %lld pi_steps %d\n",
+           opt.study_name, opt.cable_name, opt.ppm, hek_twin_main_tap(),
            sim.data_slot >= 0 ? sim.data_slot - probe_end : -1,
            sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, model.snr_db, twin.snr_db,
            model.errors, twin.errors, model.count, hek_chan_pi_steps());
+    print_row(sim.twin_data_slot >= 0, sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, twin.snr_db,
+              twin.errors, twin.count);
     print_loop(first, last);
   }
 }
@@ -883,6 +921,7 @@ int main(int argc, char **argv) {
   hek_model_reset();
   hek_twin_reset();
   hek_twin_timing_config(opt.loop, opt.symmetric, opt.hold);
+  hek_twin_main_rule(opt.main_rule);
   for (i = 0; i < opt.option_count; i++) hek_twin_timing_option(opt.option_key[i], opt.option_value[i]);
   hek_model_stream_enable(HEK_S_EQIN, 0);
   hek_model_stream_enable(HEK_S_FFE, 0);

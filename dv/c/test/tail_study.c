@@ -1,0 +1,376 @@
+/* Echo tail beyond the span: ERLE of the model and of the twin with and without the tail. */
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "hek_channel.h"
+#include "hek_model.h"
+#include "hek_regs.h"
+#include "hek_twin.h"
+
+#define SPAN 96
+#define FILTER_FIRST 32891
+#define INITIAL_PAIRS 256
+#define CHECK_BLOCKS 16
+#define BLOCK_PAIRS 64
+#define CONVERGE_LIMIT 200000
+#define RUN_LIMIT 400000
+#define TABLE_STEPS_PER_SYMBOL 64
+
+/* residual check off and CONVERGE held, so every cable reaches the LMS window */
+#define STUDY_RESID 0x007AFFFFu
+#define STUDY_CONVERGE 0x00400AFFu
+
+enum design { DESIGN_OFF, DESIGN_FLOAT, DESIGN_FIXED, DESIGN_CEILING };
+
+static const char *const design_names[] = {"off", "float", "fixed", "ceiling"};
+
+static struct {
+  const char *cable;
+  char cable_path[512];
+  int seed;
+  enum design design;
+  int shift;
+  int fraction;
+  int early;
+  long long symbols;
+  long long window;
+  double noise_db;
+  int header;
+} opt;
+
+static struct {
+  long long cycle;
+  int adc_strobe;
+  int adc_data;
+  double echo;
+  int pcs_symbol;
+  uint64_t rng;
+  int latency;
+  unsigned ctrl;
+
+  long long probe_slot;
+  long long filter_slot;
+  long long converge_slot;
+  long long last_slot;
+  int ctrl_due;
+
+  /* ERLE windows: 0 initial (EC frozen), 1 after LMS */
+  int window_open[2];
+  int window_done[2];
+  double model_db[2];
+  double twin_db[2];
+
+  /* residual check blocks, model and twin, in LSB^2 */
+  double block_sum[2][CHECK_BLOCKS];
+  double block_worst[2];
+} sim;
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: tail_study --cable NAME|PATH [--cases DIR] [--seed N] [--design off|float|fixed|ceiling]\n"
+          "  [--shift K] [--fraction F] [--start filter|load] [--symbols N] [--window N] [--noise-db X] [--header 1]\n");
+  exit(2);
+}
+
+static void parse_options(int argc, char **argv) {
+  const char *cases = "dv/tests/cases";
+  int i;
+  opt.cable = "c1000_open";
+  opt.seed = 1;
+  opt.design = DESIGN_OFF;
+  opt.shift = 4;
+  opt.symbols = 50000;
+  opt.window = 4096;
+  opt.noise_db = -60.0;
+  for (i = 1; i + 1 < argc; i += 2) {
+    const char *key = argv[i];
+    const char *value = argv[i + 1];
+    if (strcmp(key, "--cable") == 0) {
+      opt.cable = value;
+    } else if (strcmp(key, "--cases") == 0) {
+      cases = value;
+    } else if (strcmp(key, "--seed") == 0) {
+      opt.seed = atoi(value);
+    } else if (strcmp(key, "--design") == 0) {
+      int d;
+      for (d = 0; d <= DESIGN_CEILING; d++) {
+        if (strcmp(value, design_names[d]) == 0) break;
+      }
+      if (d > DESIGN_CEILING) usage();
+      opt.design = (enum design)d;
+    } else if (strcmp(key, "--shift") == 0) {
+      opt.shift = atoi(value);
+    } else if (strcmp(key, "--start") == 0) {
+      if (strcmp(value, "load") == 0) {
+        opt.early = 1;
+      } else if (strcmp(value, "filter") == 0) {
+        opt.early = 0;
+      } else {
+        usage();
+      }
+    } else if (strcmp(key, "--fraction") == 0) {
+      opt.fraction = atoi(value);
+    } else if (strcmp(key, "--symbols") == 0) {
+      opt.symbols = atoll(value);
+    } else if (strcmp(key, "--window") == 0) {
+      opt.window = atoll(value);
+    } else if (strcmp(key, "--noise-db") == 0) {
+      opt.noise_db = atof(value);
+    } else if (strcmp(key, "--header") == 0) {
+      opt.header = atoi(value);
+    } else {
+      usage();
+    }
+  }
+  if (i != argc || opt.shift < 1 || opt.shift > 7 || opt.symbols <= 0 || opt.window <= 0) usage();
+  if (strchr(opt.cable, '/') != NULL) {
+    snprintf(opt.cable_path, sizeof(opt.cable_path), "%s", opt.cable);
+  } else {
+    snprintf(opt.cable_path, sizeof(opt.cable_path), "%s/%s.tab", cases, opt.cable);
+  }
+}
+
+static uint64_t next_random(void) {
+  sim.rng ^= sim.rng >> 12;
+  sim.rng ^= sim.rng << 25;
+  sim.rng ^= sim.rng >> 27;
+  return sim.rng * 0x2545F4914F6CDD1DULL;
+}
+
+static int random_pam3(void) { return (int)(((next_random() >> 32) * 3ULL) >> 32) - 1; }
+
+/* The ceiling design takes the least-squares gain of each phase's tail
+   against the channel's own table: lags from 96 on, zero past the table. */
+static int ceiling_gains(double gain[2]) {
+  FILE *file = fopen(opt.cable_path, "r");
+  char line[256];
+  double *echo;
+  long length = -1;
+  long count = 0;
+  int in_echo = 0;
+  double ratio = 1.0 - ldexp(1.0, -opt.shift);
+  int p;
+  if (file == NULL) return -1;
+  while (fgets(line, sizeof(line), file) != NULL) {
+    if (sscanf(line, "echo_length %ld", &length) == 1) break;
+  }
+  if (length <= 0) {
+    fclose(file);
+    return -1;
+  }
+  echo = calloc((size_t)length, sizeof(double));
+  while (echo != NULL && count < length && fgets(line, sizeof(line), file) != NULL) {
+    if (!in_echo) {
+      in_echo = strncmp(line, "echo", 4) == 0 && line[4] != '_';
+      continue;
+    }
+    echo[count++] = strtod(line, NULL);
+  }
+  fclose(file);
+  if (echo == NULL || count < length) {
+    free(echo);
+    return -1;
+  }
+  for (p = 0; p < 2; p++) {
+    double cross = 0.0;
+    double weight = 1.0;
+    long j;
+    for (j = SPAN; TABLE_STEPS_PER_SYMBOL * j + 32 * p < length; j++) {
+      cross += echo[TABLE_STEPS_PER_SYMBOL * j + 32 * p] * weight;
+      weight *= ratio;
+    }
+    gain[p] = cross * (1.0 - ratio * ratio);
+  }
+  free(echo);
+  return 0;
+}
+
+static void window_start(int w) {
+  hek_model_erle_start();
+  hek_twin_measure_start();
+  sim.window_open[w] = 1;
+}
+
+static void window_end(int w) {
+  sim.model_db[w] = hek_model_erle_db();
+  sim.twin_db[w] = hek_twin_erle_db();
+  sim.window_open[w] = 0;
+  sim.window_done[w] = 1;
+}
+
+/* residual-check block of pair n, or -1 outside the check */
+static int check_block(long long n) {
+  long long first;
+  if (sim.filter_slot < 0) return -1;
+  first = sim.filter_slot + (1LL << (int)HEK_GET(HEK_RESID_RESET, HEK_RESID_SETTLE_EXP));
+  if (n < first || n >= first + CHECK_BLOCKS * BLOCK_PAIRS) return -1;
+  return (int)((n - first) / BLOCK_PAIRS);
+}
+
+static void block_add(int who, long long n, double residual) {
+  int block = check_block(n);
+  double e = floor(residual);
+  if (block < 0) return;
+  if (e > 2047.0) e = 2047.0;
+  if (e < -2048.0) e = -2048.0;
+  sim.block_sum[who][block] += e * e;
+}
+
+static void on_slot(long long slot, int phase) {
+  if (phase == HEK_PHASE_PROBE && sim.probe_slot < 0) {
+    sim.probe_slot = slot;
+    sim.filter_slot = slot + sim.latency + FILTER_FIRST;
+  }
+  if (phase == HEK_PHASE_CORRELATE && !(sim.ctrl & HEK_CTRL_EC_FREEZE_MASK) && !sim.window_done[0]) {
+    sim.ctrl |= HEK_CTRL_EC_FREEZE_MASK;
+    sim.ctrl_due = 1;
+  }
+  if (sim.filter_slot >= 0 && slot == sim.filter_slot) window_start(0);
+  if (sim.filter_slot >= 0 && slot == sim.filter_slot + INITIAL_PAIRS && sim.window_open[0]) {
+    window_end(0);
+    sim.ctrl &= ~HEK_CTRL_EC_FREEZE_MASK;
+    sim.ctrl_due = 1;
+  }
+  if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) {
+    sim.converge_slot = slot;
+    hek_chan_config("far_start", (double)sim.cycle / 10.0);
+  }
+  if (sim.converge_slot >= 0 && slot == sim.converge_slot + opt.symbols) window_start(1);
+  if (sim.window_open[1] && slot == sim.converge_slot + opt.symbols + opt.window) window_end(1);
+  sim.last_slot = slot;
+}
+
+static void run_cycle(void) {
+  long long index;
+  long long a;
+  long long b;
+  long long c;
+  int dac_strobe = 0;
+  int dac_symbol = 0;
+  int pi_step = 0;
+  int pi_dir = 0;
+
+  hek_model_cycle(sim.adc_strobe, sim.adc_data, sim.pcs_symbol);
+  hek_twin_cycle(sim.adc_strobe, sim.adc_data, sim.pcs_symbol);
+  if (sim.adc_strobe) {
+    hek_model_truth(sim.echo);
+    hek_twin_truth(sim.echo);
+    block_add(1, hek_twin_slot(), hek_twin_residual());
+  }
+
+  while (hek_model_pop(HEK_S_DAC, &index, &a, &b, &c)) {
+    dac_strobe = 1;
+    dac_symbol = (int)a;
+  }
+  while (hek_model_pop(HEK_S_TXREQ, &index, &a, &b, &c)) sim.pcs_symbol = random_pam3();
+  while (hek_model_pop(HEK_S_STEP, &index, &a, &b, &c)) {
+    pi_step = 1;
+    pi_dir = (int)a;
+  }
+  while (hek_model_pop(HEK_S_RESID, &index, &a, &b, &c)) block_add(0, index, ldexp((double)b, -8));
+  while (hek_model_pop(HEK_S_PHASE, &index, &a, &b, &c)) on_slot(index, (int)a);
+
+  hek_chan_cycle(dac_strobe, dac_symbol, pi_step, pi_dir, &sim.adc_strobe, &sim.adc_data);
+  if (sim.adc_strobe) sim.echo = hek_chan_echo();
+  sim.cycle++;
+}
+
+static void write_both(unsigned addr, unsigned data) {
+  hek_model_apb_write((int)addr, data);
+  hek_twin_apb_write((int)addr, data);
+  run_cycle();
+}
+
+static void print_header(void) {
+  printf("%-11s %4s %-8s %2s %2s %-6s %9s %9s %8s %8s %8s %8s %9s %9s\n", "cable", "seed", "design", "K", "F", "start",
+         "g0", "g1", "init_m", "init_t", "check_m", "check_t", "lms_m", "lms_t");
+}
+
+int main(int argc, char **argv) {
+  int design_mode = HEK_TWIN_TAIL_OFF;
+  double gain[2] = {0.0, 0.0};
+  int block;
+  int i;
+  parse_options(argc, argv);
+  if (opt.header) {
+    print_header();
+    return 0;
+  }
+  if (hek_chan_init(opt.cable_path, opt.seed) != 0) {
+    fprintf(stderr, "tail_study: cannot load %s\n", opt.cable_path);
+    return 1;
+  }
+  hek_chan_config("noise_db", opt.noise_db);
+
+  memset(&sim, 0, sizeof(sim));
+  sim.rng = 0x9E3779B97F4A7C15ULL ^ (uint64_t)(uint32_t)opt.seed * 0x100000001B3ULL;
+  sim.probe_slot = -1;
+  sim.filter_slot = -1;
+  sim.converge_slot = -1;
+  sim.ctrl = HEK_CTRL_RESET;
+  sim.latency = (int)HEK_GET(sim.ctrl, HEK_CTRL_CONV_LATENCY);
+  sim.pcs_symbol = random_pam3();
+
+  hek_model_reset();
+  hek_twin_reset();
+  if (opt.design == DESIGN_FLOAT || opt.design == DESIGN_CEILING) design_mode = HEK_TWIN_TAIL_FLOAT;
+  if (opt.design == DESIGN_FIXED) design_mode = HEK_TWIN_TAIL_FIXED;
+  hek_twin_tail_config(design_mode, opt.shift, opt.fraction);
+  hek_twin_tail_early(opt.early);
+  if (opt.design == DESIGN_CEILING) {
+    if (ceiling_gains(gain) != 0) {
+      fprintf(stderr, "tail_study: cannot read the echo of %s\n", opt.cable_path);
+      return 1;
+    }
+    hek_twin_tail_override(0, gain[0]);
+    hek_twin_tail_override(1, gain[1]);
+  }
+  hek_model_stream_enable(HEK_S_EQIN, 0);
+  hek_model_stream_enable(HEK_S_FFE, 0);
+  hek_model_stream_enable(HEK_S_SLICER, 0);
+  hek_model_stream_enable(HEK_S_DECISION, 0);
+  hek_model_stream_enable(HEK_S_EVENT, 0);
+
+  for (i = 0; i < 16; i++) run_cycle();
+  write_both(HEK_RESID, STUDY_RESID);
+  write_both(HEK_CONVERGE, STUDY_CONVERGE);
+  write_both(HEK_CTRL, sim.ctrl);
+  write_both(HEK_TRAIN, HEK_SET(HEK_TRAIN_START, 1) | HEK_SET(HEK_TRAIN_RETRIES, 0));
+
+  while (!sim.window_done[1] && sim.cycle < 10LL * RUN_LIMIT) {
+    run_cycle();
+    /* writes go between cycles, never from inside one */
+    if (sim.ctrl_due) {
+      sim.ctrl_due = 0;
+      write_both(HEK_CTRL, sim.ctrl);
+    }
+    if (sim.converge_slot < 0 && sim.probe_slot >= 0 && sim.last_slot > sim.probe_slot + CONVERGE_LIMIT) break;
+    if (sim.converge_slot >= 0 && hek_model_phase() != HEK_PHASE_CONVERGE && hek_model_phase() != HEK_PHASE_DATA) {
+      break;
+    }
+  }
+
+  for (i = 0; i < 2; i++) {
+    sim.block_worst[i] = 0.0;
+    for (block = 0; block < CHECK_BLOCKS; block++) {
+      double energy = sim.block_sum[i][block] / (2.0 * BLOCK_PAIRS);
+      if (energy > sim.block_worst[i]) sim.block_worst[i] = energy;
+    }
+  }
+  printf("%-11s %4d %-8s %2d %2d %-6s %+9.4f %+9.4f %8.2f %8.2f %8.1f %8.1f", opt.cable, opt.seed,
+         design_names[opt.design], opt.shift, opt.fraction, opt.early ? "load" : "filter", hek_twin_tail_gain(0), hek_twin_tail_gain(1),
+         sim.window_done[0] ? sim.model_db[0] : -999.0, sim.window_done[0] ? sim.twin_db[0] : -999.0,
+         sim.block_worst[0], sim.block_worst[1]);
+  if (sim.window_done[1]) {
+    printf(" %9.2f %9.2f\n", sim.model_db[1], sim.twin_db[1]);
+  } else {
+    printf(" %9s %9s\n", "none", "none");
+    fprintf(stderr, "tail_study: %s seed %d %s left before the LMS window (phase %d cause %d)\n", opt.cable,
+            opt.seed, design_names[opt.design], hek_model_phase(), hek_model_cause());
+    return 1;
+  }
+  return 0;
+}
