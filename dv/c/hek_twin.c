@@ -37,6 +37,8 @@ struct hek_twin {
   int eq_active;
   int main_tap;
   double main_sum[2];
+  long long age_first;
+  double mse;
   int was_data;
 
   double erle_echo;
@@ -51,6 +53,8 @@ static struct hek_twin twin;
 /* Master-mode main tap: HEK_TWIN_MAIN_SPEC is the rule of the specification,
    the others are study variants. */
 static int main_rule = HEK_TWIN_MAIN_SPEC;
+static long long main_pairs = HEK_TWIN_MAIN_PAIRS;
+static long long main_hold = -1;
 
 /* Recursive echo tail beyond the span, a study option (off unless configured).
    Tap limits of the gain rule in Q.8 units: 1/4 LSB and 32 LSB. */
@@ -173,11 +177,12 @@ static void on_slot_start(struct hek_model *m, void *user) {
   if (t->eq_active && k >= t->eq_first && k <= t->eq_last) {
     double error = t->err_ring[ring(k)];
     int sign = error > 0.0 ? 1 : (error < 0.0 ? -1 : 0);
-    long long age = k - t->eq_first;
+    long long age = k - t->age_first;
     /* the slave-mode hold of the specification, as in the model, and the
        master-mode hold until the main tap is placed */
     int held = m->role == 1 && age < HEK_EQ_HOLD;
-    if (m->role == 0 && main_rule != HEK_TWIN_MAIN_OFF && age < HEK_TWIN_MAIN_PAIRS) held = 1;
+    if (m->role == 0 && main_rule != HEK_TWIN_MAIN_OFF && age < (main_hold < 0 ? main_pairs : main_hold)) held = 1;
+    if (age < 0) held = 1;
     int i;
     if (held) sign = 0;
     if (!(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
@@ -246,7 +251,7 @@ static void on_sample(struct hek_model *m, void *user, int p, int y, int tag) {
     double r = res * gain;
     t->r_ring[ring(n)][p] = r;
     t->agc_sum += fabs(r);
-    if (n - t->eq_first < HEK_TWIN_MAIN_PAIRS) t->main_sum[p] += fabs(r);
+    if (n - t->eq_first < main_pairs) t->main_sum[p] += fabs(r);
   }
 }
 
@@ -269,6 +274,21 @@ static void main_tap_place(struct hek_twin *t) {
   t->main_tap = main_tap;
 }
 
+/* Restart variant: while the MSE stays at or above DATA_THR, every
+   HEK_TWIN_MAIN_RESTART symbols the unit tap moves to the other candidate,
+   the DFE clears and the gears and the hold start again. */
+static void main_tap_restart(struct hek_twin *t, long long n) {
+  double data_thr = hek_field(t->schedule.mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT);
+  int first = (int)hek_field(t->schedule.ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
+  int second = first == HEK_FFE_TAPS - 1 ? first - 1 : first + 1;
+  int i;
+  if (n <= t->age_first || (n - t->age_first) % HEK_TWIN_MAIN_RESTART != 0 || t->mse < data_thr) return;
+  t->main_tap = t->main_tap == first ? second : first;
+  for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] = i == t->main_tap ? 1.0 : 0.0;
+  for (i = 0; i <= HEK_DFE_TAPS; i++) t->dfe[i] = 0.0;
+  t->age_first = n + 1;
+}
+
 static void eq_symbol(struct hek_twin *t, long long n, int tag) {
   double z = 0.0;
   double q;
@@ -276,7 +296,8 @@ static void eq_symbol(struct hek_twin *t, long long n, int tag) {
   int d;
   int i;
   if (!t->eq_active || n < t->eq_first) return;
-  if (t->schedule.role == 0 && n == t->eq_first + HEK_TWIN_MAIN_PAIRS) main_tap_place(t);
+  if (t->schedule.role == 0 && n == t->eq_first + main_pairs) main_tap_place(t);
+  if (t->schedule.role == 0 && main_rule == HEK_TWIN_MAIN_RESTART) main_tap_restart(t, n);
   for (i = 0; i < HEK_FFE_TAPS; i++) z += t->ffe[i] * twin_r(t, n - i / 2, 1 - (i & 1));
   q = z;
   for (i = 1; i <= HEK_DFE_TAPS; i++) q -= t->dfe[i] * twin_d(t, n - i);
@@ -285,6 +306,10 @@ static void eq_symbol(struct hek_twin *t, long long n, int tag) {
   t->d_ring[ring(n)] = d;
   t->err_ring[ring(n)] = error;
   t->eq_last = n;
+  {
+    double e = error > 1023.0 ? 1023.0 : (error < -1024.0 ? -1024.0 : error);
+    t->mse += (e * e - t->mse) / 64.0;
+  }
   if (tag == PH_DATA) {
     t->snr_error += 256.0 * error * error;
     t->snr_count++;
@@ -342,6 +367,8 @@ static void on_converge_start(struct hek_model *m, void *user) {
   t->main_tap = main_tap;
   t->main_sum[0] = 0.0;
   t->main_sum[1] = 0.0;
+  t->age_first = m->slot;
+  t->mse = HEK_MSE_MAX;
   memset(t->r_ring, 0, sizeof(t->r_ring));
   memset(t->d_ring, 0, sizeof(t->d_ring));
   memset(t->err_ring, 0, sizeof(t->err_ring));
@@ -371,14 +398,26 @@ void hek_twin_tail_config(int mode, int shift, int fraction_bits) {
 }
 
 void hek_twin_main_rule(int rule) {
-  if (rule < HEK_TWIN_MAIN_OFF || rule > HEK_TWIN_MAIN_EARLIER) {
+  if (rule < HEK_TWIN_MAIN_OFF || rule > HEK_TWIN_MAIN_RESTART) {
     fprintf(stderr, "hek_twin: bad main tap rule %d\n", rule);
     abort();
   }
   main_rule = rule;
 }
 
+void hek_twin_main_pairs(long long pairs) {
+  if (pairs < 1) {
+    fprintf(stderr, "hek_twin: bad main tap window %lld\n", pairs);
+    abort();
+  }
+  main_pairs = pairs;
+}
+
+void hek_twin_main_hold(long long symbols) { main_hold = symbols; }
+
 int hek_twin_main_tap(void) { return the_twin()->main_tap; }
+
+double hek_twin_mse(void) { return the_twin()->mse; }
 
 void hek_twin_tail_early(int on) { tail.early = on != 0; }
 

@@ -24,12 +24,22 @@ double hek_twin_snr_db(void);
  * phase over the first HEK_TWIN_MAIN_PAIRS CONVERGE pairs and moves the unit
  * tap to FFE_MAIN + 1 when the other phase is stronger, holding FFE and DFE
  * updates until then. HEK_TWIN_MAIN_EARLIER moves it to FFE_MAIN - 1 instead,
- * and HEK_TWIN_MAIN_OFF keeps FFE_MAIN with no hold. hek_twin_main_tap gives
- * the unit tap's index after the move. */
-enum { HEK_TWIN_MAIN_OFF = 0, HEK_TWIN_MAIN_SPEC = 1, HEK_TWIN_MAIN_EARLIER = 2 };
+ * HEK_TWIN_MAIN_RESTART places it like the specification and then, every
+ * HEK_TWIN_MAIN_RESTART symbols while the MSE is at or above DATA_THR, moves
+ * the unit tap to the other of FFE_MAIN and FFE_MAIN + 1 and starts the
+ * equalizer, its gears and hold again. HEK_TWIN_MAIN_OFF keeps FFE_MAIN with
+ * no hold. hek_twin_main_tap gives the unit tap's index after the move, and
+ * hek_twin_mse the twin's MSE in the form of the specification (r^2 units). */
+enum { HEK_TWIN_MAIN_OFF = 0, HEK_TWIN_MAIN_SPEC = 1, HEK_TWIN_MAIN_EARLIER = 2, HEK_TWIN_MAIN_RESTART = 3 };
 #define HEK_TWIN_MAIN_PAIRS 64
+#define HEK_TWIN_MAIN_RESTART 16384
 void hek_twin_main_rule(int rule);
+/* measurement window of the rule, HEK_TWIN_MAIN_PAIRS unless set, and the
+   master-mode equalizer hold, the window's length unless set (-1) */
+void hek_twin_main_pairs(long long pairs);
+void hek_twin_main_hold(long long symbols);
 int hek_twin_main_tap(void);
+double hek_twin_mse(void);
 
 /* Echo tail beyond the span, off after reset. Each phase p adds a state
  * t_p = t_p - t_p * 2^-shift + g_p * x (x the TX symbol that has just left
