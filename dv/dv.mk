@@ -80,6 +80,8 @@ TWIN_CABLES ?= c1000 c300_stub short c_tail c1000_open
 TWIN_FAR_CABLES ?= c_noecho short c300_stub c1000 c_tail
 TWIN_PHASES ?= 0 0.125 0.25 0.375 0.5 0.625 0.75 0.875
 TWIN_RULE ?= spec
+TWIN_MAIN_PAIRS ?= 64
+TWIN_MASTER_SEED ?= 1
 
 $(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
 	@mkdir -p $(dir $@)
@@ -100,8 +102,23 @@ twin-master: $(TWIN_DIR)/twin_study
 	@printf '%-10s %9s %8s %6s %10s %8s %8s %8s\n' cable far_phase main_tap data to_data snr_db errors symbols
 	@for cable in $(TWIN_FAR_CABLES); do for phase in $(TWIN_PHASES); do \
 	  echo "--cable $$cable --chan far_phase=$$phase"; done; done \
-	| xargs -P $(JOBS) -L 1 sh -c '$< --test master --seed 1 --symbols 50000 --follow twin \
-	    --main-rule $(TWIN_RULE) --write CONVERGE=0x00400AFF "$$@" > $(TWIN_DIR)/master.$$$$.log \
+	| xargs -P $(JOBS) -L 1 sh -c '$< --test master --seed $(TWIN_MASTER_SEED) --symbols 50000 --follow twin \
+	    --main-rule $(TWIN_RULE) --main-pairs $(TWIN_MAIN_PAIRS) --write CONVERGE=0x00400AFF "$$@" \
+	    > $(TWIN_DIR)/master.$$$$.log \
 	    && sed -n "s/^ROW //p" $(TWIN_DIR)/master.$$$$.log | grep . && rm -f $(TWIN_DIR)/master.$$$$.log' sh \
 	  > $(TWIN_DIR)/master.rows
 	@sort -s -k1,1 -k2,2n $(TWIN_DIR)/master.rows
+
+# Both detectors drive the same exact second-order loop of the specification
+# (KP_SHIFT 3, KI_SHIFT 13), and only the twin's steps reach the channel. LOSS_THR
+# is raised so that the model, which shares the slots but not the steps, cannot
+# end the run with a link loss of its own.
+TWIN_TIMING_LOOP := --loop 1 --steps twin --follow twin --timing exact=1 --timing step_bits=14 \
+  --timing integ_bits=22 --timing pacc_bits=32 --write MSE_THR=0xFFFF1000
+twin-timing: $(TWIN_DIR)/twin_study
+	@for ppm in +100 -100; do for detector in gardner:6 mueller-muller:0; do \
+	  echo "$${detector%%:*} $$ppm --timing detector=$${detector##*:}"; done; done \
+	| xargs -P $(JOBS) -L 1 sh -c 'log=$(TWIN_DIR)/timing.$$1.$$2.log; \
+	    $< --test slave --cable c1000 --seed 1 --symbols 200000 --ppm $$2 $(TWIN_TIMING_LOOP) $$3 $$4 > $$log; \
+	    sed -n "s/^RESULT /$$1 $$2 result /p; s/^LOOP /$$1 $$2 loop /p" $$log; grep -q "^LOOP closed_at" $$log' sh \
+	  > $(TWIN_DIR)/timing.rows; status=$$?; sort -s -k1,1 -k2,2 -k3,3r $(TWIN_DIR)/timing.rows; exit $$status

@@ -54,6 +54,8 @@ static struct {
   long long sweep;
   int follow_twin;
   int main_rule;
+  long long main_pairs;
+  long long main_hold;
   int twin_steps_only;
   long long eq_hold;
   char chan_key[MAX_OPTIONS][32];
@@ -154,7 +156,8 @@ static void usage(void) {
           "  [--seed N] [--symbols N] [--window N] [--noise-db X] [--write REG=VALUE]...\n"
           "  [--loop 0|1] [--symmetric PAIRS] [--hold N] [--trace N] [--pulse 0|1] [--cases DIR]\n"
           "  [--timing KEY=VALUE]... [--chan KEY=VALUE]... [--eq-hold N] [--sweep N] [--follow model|twin]\n"
-          "  [--main-rule off|spec|earlier] [--steps both|twin]\n"
+          "  [--main-rule off|spec|earlier|restart] [--main-pairs N] [--main-hold N]\n"
+          "  [--steps both|twin]\n"
           "REG is a register name (EC_GEAR, FFE_GEAR, CTRL, ...) or a byte offset.\n");
   exit(2);
 }
@@ -195,6 +198,8 @@ static void parse_options(int argc, char **argv) {
   opt.trace = 0;
   opt.ctrl = HEK_CTRL_RESET;
   opt.main_rule = HEK_TWIN_MAIN_SPEC;
+  opt.main_pairs = HEK_TWIN_MAIN_PAIRS;
+  opt.main_hold = -1;
   for (i = 1; i < argc; i++) {
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
     if (value == NULL) usage();
@@ -240,9 +245,16 @@ static void parse_options(int argc, char **argv) {
         opt.main_rule = HEK_TWIN_MAIN_SPEC;
       } else if (strcmp(value, "earlier") == 0) {
         opt.main_rule = HEK_TWIN_MAIN_EARLIER;
+      } else if (strcmp(value, "restart") == 0) {
+        opt.main_rule = HEK_TWIN_MAIN_RESTART;
       } else {
         usage();
       }
+    } else if (strcmp(argv[i], "--main-pairs") == 0) {
+      opt.main_pairs = atoll(value);
+      if (opt.main_pairs < 1) usage();
+    } else if (strcmp(argv[i], "--main-hold") == 0) {
+      opt.main_hold = atoll(value);
     } else if (strcmp(argv[i], "--steps") == 0) {
       if (strcmp(value, "twin") == 0) {
         opt.twin_steps_only = 1;
@@ -693,8 +705,8 @@ static void trace_line(void) {
   int main_tap = (int)HEK_GET(opt.ctrl, HEK_CTRL_FFE_MAIN);
   int i;
   hek_twin_timing_state(&integ, &pacc, &later, &earlier);
-  printf("trace slot %lld phase %d mse %d pi %d (+%lld -%lld) integ %.0f ffe", slot,
-         hek_model_phase(), hek_model_mse(), hek_chan_pi_steps(), later, earlier, integ);
+  printf("trace slot %lld phase %d mse %d twin_mse %.0f main %d pi %d (+%lld -%lld) integ %.0f ffe", slot,
+         hek_model_phase(), hek_model_mse(), hek_twin_mse(), hek_twin_main_tap(), hek_chan_pi_steps(), later, earlier, integ);
   for (i = main_tap - 2; i <= main_tap + 2; i++) {
     if (i >= 0 && i < 16) printf(" %+.4f/%+.4f", hek_model_ffe_tap(i) / 262144.0, hek_twin_ffe_tap(i));
   }
@@ -922,6 +934,8 @@ int main(int argc, char **argv) {
   hek_twin_reset();
   hek_twin_timing_config(opt.loop, opt.symmetric, opt.hold);
   hek_twin_main_rule(opt.main_rule);
+  hek_twin_main_pairs(opt.main_pairs);
+  hek_twin_main_hold(opt.main_hold);
   for (i = 0; i < opt.option_count; i++) hek_twin_timing_option(opt.option_key[i], opt.option_value[i]);
   hek_model_stream_enable(HEK_S_EQIN, 0);
   hek_model_stream_enable(HEK_S_FFE, 0);
