@@ -45,8 +45,14 @@ known issues carry the same line.
      - The loop uses a Gardner detector on the equalizer input, which needs no
        decisions and keeps its reference while the equalizer adapts, and in slave
        mode the FFE and DFE hold for the first 1,024 symbols so the loop settles
-       first. The twin study showed the decision-directed loops running away.
-     - ``link`` on c1000 at +100 and -100 ppm and on c300_stub at +100 ppm
+       first. On the twin (c1000, 200,000 symbols from DATA entry, the same loop
+       and hold for both detectors), Gardner made -1,281 and +1,275 net steps
+       against -1,280 and +1,280 expected at +100 and -100 ppm, with no symbol
+       error and a slicer SNR of 30.01 and 30.13 dB. Mueller-Muller held
+       +100 ppm (-1,288 steps, no error) but ran away at -100 ppm (-3,519 steps,
+       130,502 errors).
+     - ``link`` on c1000 at +100 and -100 ppm and on c300_stub at +100 ppm, and
+       ``make twin-timing`` for the detector comparison
    * - O4
      - A phase step moves the sampling of symbols already launched, so each step
        leaves an echo transient of about -32 dB that a time-invariant channel
