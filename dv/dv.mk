@@ -76,6 +76,7 @@ TWIN_DIR := $(BUILD)/twin
 TWIN_CFLAGS := -O2 -std=c11 -Wall -Wextra -Isw -Idv/c
 TWIN_LIB := dv/c/hek_channel.c $(wildcard dv/c/hek_model*.c) dv/c/hek_twin.c
 TWIN_SEEDS ?= 7 11 13
+TWIN_TAIL_SHIFT ?= 4
 TWIN_CABLES ?= c1000 c300_stub short c_tail c1000_open
 TWIN_FAR_CABLES ?= c_noecho short c300_stub c1000 c_tail
 TWIN_PHASES ?= 0 0.125 0.25 0.375 0.5 0.625 0.75 0.875
@@ -95,9 +96,12 @@ twin-tail: $(TWIN_DIR)/tail_study
 	@$< --header 1
 	@for cable in $(TWIN_CABLES); do for seed in $(TWIN_SEEDS); do \
 	  for design in "off" "fixed --start filter" "fixed" "float" "fixed --fraction 2" "ceiling"; do \
-	    echo "--cable $$cable --seed $$seed --shift 4 --start load --design $$design"; \
-	  done; done; done | xargs -P $(JOBS) -L 1 $< | sort -s -k1,1 -k3,3 -k6,6 -k5,5n -k2,2n
+	    echo "--cable $$cable --seed $$seed --shift $(TWIN_TAIL_SHIFT) --start load --design $$design"; \
+	  done; done; done | xargs -P $(JOBS) -L 1 $< > $(TWIN_DIR)/tail.rows; \
+	status=$$?; sort -s -k1,1 -k3,3 -k6,6 -k5,5n -k2,2n $(TWIN_DIR)/tail.rows; exit $$status
 
+# The twin decides DATA entry on its own slicer, and CONV_TIMEOUT is raised so
+# that the model, which has no main tap rule, keeps the slots running.
 twin-master: $(TWIN_DIR)/twin_study
 	@printf '%-10s %9s %8s %6s %10s %8s %8s %8s\n' cable far_phase main_tap data to_data snr_db errors symbols
 	@for cable in $(TWIN_FAR_CABLES); do for phase in $(TWIN_PHASES); do \
@@ -106,8 +110,7 @@ twin-master: $(TWIN_DIR)/twin_study
 	    --main-rule $(TWIN_RULE) --main-pairs $(TWIN_MAIN_PAIRS) --write CONVERGE=0x00400AFF "$$@" \
 	    > $(TWIN_DIR)/master.$$$$.log \
 	    && sed -n "s/^ROW //p" $(TWIN_DIR)/master.$$$$.log | grep . && rm -f $(TWIN_DIR)/master.$$$$.log' sh \
-	  > $(TWIN_DIR)/master.rows
-	@sort -s -k1,1 -k2,2n $(TWIN_DIR)/master.rows
+	  > $(TWIN_DIR)/master.rows; status=$$?; sort -s -k1,1 -k2,2n $(TWIN_DIR)/master.rows; exit $$status
 
 # Both detectors drive the same exact second-order loop of the specification
 # (KP_SHIFT 3, KI_SHIFT 13), and only the twin's steps reach the channel. LOSS_THR
