@@ -82,6 +82,7 @@ TWIN_FAR_CABLES ?= c_noecho short c300_stub c1000 c_tail
 TWIN_PHASES ?= 0 0.125 0.25 0.375 0.5 0.625 0.75 0.875
 TWIN_RULE ?= spec
 TWIN_MAIN_PAIRS ?= 64
+TWIN_MAIN_HOLD ?= -1
 TWIN_MASTER_SEED ?= 1
 
 $(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
@@ -107,8 +108,8 @@ twin-master: $(TWIN_DIR)/twin_study
 	@for cable in $(TWIN_FAR_CABLES); do for phase in $(TWIN_PHASES); do \
 	  echo "--cable $$cable --chan far_phase=$$phase"; done; done \
 	| xargs -P $(JOBS) -L 1 sh -c '$< --test master --seed $(TWIN_MASTER_SEED) --symbols 50000 --follow twin \
-	    --main-rule $(TWIN_RULE) --main-pairs $(TWIN_MAIN_PAIRS) --write CONVERGE=0x00400AFF "$$@" \
-	    > $(TWIN_DIR)/master.$$$$.log \
+	    --main-rule $(TWIN_RULE) --main-pairs $(TWIN_MAIN_PAIRS) --main-hold $(TWIN_MAIN_HOLD) \
+	    --write CONVERGE=0x00400AFF "$$@" > $(TWIN_DIR)/master.$$$$.log \
 	    && sed -n "s/^ROW //p" $(TWIN_DIR)/master.$$$$.log | grep . && rm -f $(TWIN_DIR)/master.$$$$.log' sh \
 	  > $(TWIN_DIR)/master.rows; status=$$?; sort -s -k1,1 -k2,2n $(TWIN_DIR)/master.rows; exit $$status
 
