@@ -275,14 +275,14 @@ static void main_tap_place(struct hek_twin *t) {
 }
 
 /* Restart variant: while the MSE stays at or above DATA_THR, every
-   HEK_TWIN_MAIN_RESTART symbols the unit tap moves to the other candidate,
+   HEK_TWIN_MAIN_RESTART_SYMBOLS symbols the unit tap moves to the other candidate,
    the DFE clears and the gears and the hold start again. */
 static void main_tap_restart(struct hek_twin *t, long long n) {
   double data_thr = hek_field(t->schedule.mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT);
   int first = (int)hek_field(t->schedule.ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
   int second = first == HEK_FFE_TAPS - 1 ? first - 1 : first + 1;
   int i;
-  if (n <= t->age_first || (n - t->age_first) % HEK_TWIN_MAIN_RESTART != 0 || t->mse < data_thr) return;
+  if (n <= t->age_first || (n - t->age_first) % HEK_TWIN_MAIN_RESTART_SYMBOLS != 0 || t->mse < data_thr) return;
   t->main_tap = t->main_tap == first ? second : first;
   for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] = i == t->main_tap ? 1.0 : 0.0;
   for (i = 0; i <= HEK_DFE_TAPS; i++) t->dfe[i] = 0.0;

@@ -14,25 +14,27 @@ void hek_twin_apb_write(int addr, unsigned data);
  * true echo of that sample (LSB); sums restart on hek_twin_measure_start. */
 void hek_twin_truth(double echo);
 void hek_twin_measure_start(void);
+double hek_twin_erle_db(void);
+double hek_twin_snr_db(void);
 
 /* residual y - dc - est of the sample of the last strobe cycle (LSB) */
 double hek_twin_residual(void);
-double hek_twin_erle_db(void);
-double hek_twin_snr_db(void);
 
 /* Main tap in master mode: HEK_TWIN_MAIN_SPEC (the default) sums abs(r) per
  * phase over the first HEK_TWIN_MAIN_PAIRS CONVERGE pairs and moves the unit
  * tap to FFE_MAIN + 1 when the other phase is stronger, holding FFE and DFE
  * updates until then. HEK_TWIN_MAIN_EARLIER moves it to FFE_MAIN - 1 instead,
  * HEK_TWIN_MAIN_RESTART places it like the specification and then, every
- * HEK_TWIN_MAIN_RESTART symbols while the MSE is at or above DATA_THR, moves
- * the unit tap to the other of FFE_MAIN and FFE_MAIN + 1 and starts the
- * equalizer, its gears and hold again. HEK_TWIN_MAIN_OFF keeps FFE_MAIN with
+ * HEK_TWIN_MAIN_RESTART_SYMBOLS symbols while the MSE is at or above
+ * DATA_THR, moves the unit tap to the other of FFE_MAIN and FFE_MAIN + 1 and
+ * starts the equalizer, its gears and hold again. HEK_TWIN_MAIN_OFF keeps FFE_MAIN with
  * no hold. hek_twin_main_tap gives the unit tap's index after the move, and
- * hek_twin_mse the twin's MSE in the form of the specification (r^2 units). */
+ * hek_twin_mse the twin's MSE in the form of the specification (r^2 units).
+ * The rule and the tail settings below keep their values through
+ * hek_twin_reset. */
 enum { HEK_TWIN_MAIN_OFF = 0, HEK_TWIN_MAIN_SPEC = 1, HEK_TWIN_MAIN_EARLIER = 2, HEK_TWIN_MAIN_RESTART = 3 };
 #define HEK_TWIN_MAIN_PAIRS 64
-#define HEK_TWIN_MAIN_RESTART 16384
+#define HEK_TWIN_MAIN_RESTART_SYMBOLS 16384
 void hek_twin_main_rule(int rule);
 /* measurement window of the rule, HEK_TWIN_MAIN_PAIRS unless set, and the
    master-mode equalizer hold, the window's length unless set (-1) */
@@ -41,7 +43,7 @@ void hek_twin_main_hold(long long symbols);
 int hek_twin_main_tap(void);
 double hek_twin_mse(void);
 
-/* Echo tail beyond the span, off after reset. Each phase p adds a state
+/* Echo tail beyond the span, off unless configured. Each phase p adds a state
  * t_p = t_p - t_p * 2^-shift + g_p * x (x the TX symbol that has just left
  * the span) to its estimate in filter slots, with g_p taken from the last
  * four loaded taps of the phase at the load pass (0 unless they share a sign
