@@ -81,8 +81,8 @@ TWIN_CABLES ?= c1000 c300_stub short c_tail c1000_open
 TWIN_FAR_CABLES ?= c_noecho short c300_stub c1000 c_tail
 TWIN_PHASES ?= 0 0.125 0.25 0.375 0.5 0.625 0.75 0.875
 TWIN_RULE ?= spec
-TWIN_MAIN_PAIRS ?= 64
-TWIN_MAIN_HOLD ?= -1
+TWIN_MAIN_PAIRS ?= 256
+TWIN_MAIN_HOLD ?= 1024
 TWIN_MASTER_SEED ?= 1
 
 $(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
@@ -102,7 +102,7 @@ twin-tail: $(TWIN_DIR)/tail_study
 	status=$$?; sort -s -k1,1 -k3,3 -k6,6 -k5,5n -k2,2n $(TWIN_DIR)/tail.rows; exit $$status
 
 # The twin decides DATA entry on its own slicer, and CONV_TIMEOUT is raised so
-# that the model, which has no main tap rule, keeps the slots running.
+# that the model keeps the slots running whatever the twin decides.
 twin-master: $(TWIN_DIR)/twin_study
 	@printf '%-10s %9s %8s %6s %10s %8s %8s %8s\n' cable far_phase main_tap data to_data snr_db errors symbols
 	@for cable in $(TWIN_FAR_CABLES); do for phase in $(TWIN_PHASES); do \

@@ -54,7 +54,7 @@ static struct hek_twin twin;
    the others are study variants. */
 static int main_rule = HEK_TWIN_MAIN_SPEC;
 static long long main_pairs = HEK_TWIN_MAIN_PAIRS;
-static long long main_hold = -1;
+static long long main_hold = 1024;
 
 /* Recursive echo tail beyond the span, a study option (off unless configured).
    Tap limits of the gain rule in Q.8 units: 1/4 LSB and 32 LSB. */

@@ -33,11 +33,12 @@ double hek_twin_residual(void);
  * The rule and the tail settings below keep their values through
  * hek_twin_reset. */
 enum { HEK_TWIN_MAIN_OFF = 0, HEK_TWIN_MAIN_SPEC = 1, HEK_TWIN_MAIN_EARLIER = 2, HEK_TWIN_MAIN_RESTART = 3 };
-#define HEK_TWIN_MAIN_PAIRS 64
+#define HEK_TWIN_MAIN_PAIRS 256
 #define HEK_TWIN_MAIN_RESTART_SYMBOLS 16384
 void hek_twin_main_rule(int rule);
 /* measurement window of the rule, HEK_TWIN_MAIN_PAIRS unless set, and the
-   master-mode equalizer hold, the window's length unless set (-1) */
+   master-mode equalizer hold, 1,024 symbols as in slave mode unless set (-1
+   holds for the window's length) */
 void hek_twin_main_pairs(long long pairs);
 void hek_twin_main_hold(long long symbols);
 int hek_twin_main_tap(void);

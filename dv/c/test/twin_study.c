@@ -199,7 +199,7 @@ static void parse_options(int argc, char **argv) {
   opt.ctrl = HEK_CTRL_RESET;
   opt.main_rule = HEK_TWIN_MAIN_SPEC;
   opt.main_pairs = HEK_TWIN_MAIN_PAIRS;
-  opt.main_hold = -1;
+  opt.main_hold = 1024;
   for (i = 1; i < argc; i++) {
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
     if (value == NULL) usage();
