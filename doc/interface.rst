@@ -458,22 +458,25 @@ Main tap in master mode
 
 In master mode (``ROLE`` = 0) nothing moves the sampling phase, so the far end's
 pulse can peak anywhere between two T/2 samples, and a main tap on the weaker phase
-can leave the eye closed. The FFE therefore measures both phases over the first 256
-CONVERGE pairs and moves the main tap to the stronger one:
+can leave the eye closed. The FFE therefore measures both phases over the last 256
+pairs of the equalizer's hold and moves the main tap to the stronger one:
 
-    A_p = sum over n = m_c .. m_c + 255 of abs(r[n][p])     (20-bit unsigned)
+    A_p = sum over n = m_c + 768 .. m_c + 1023 of abs(r[n][p])     (20-bit unsigned)
 
 With M the ``FFE_MAIN`` read at m_c, the main tap's phase is p_M = 1 - (M mod 2). If
 A_(1 - p_M) > A_(p_M), the taps are reloaded as a unit tap at M' = M + 1 (M - 1 when
 M is 15), else at M' = M, that is f[M'] = 2^18 and every other tap 0. z[m] for
-m >= m_c + 256 uses the reloaded taps. A tie keeps M. In both modes the FFE and
+m >= m_c + 1024 uses the reloaded taps. A tie keeps M. In both modes the FFE and
 DFE skip every update driven by err[k] with k - m_c < 1024 (below), so nothing has
 adapted before the reload. For example, with M = 3 (phase 0), A_0 = 80,000 and
-A_1 = 124,000, z[m_c + 256] uses f[4] = 2^18 on the phase-1 samples r[m - 2][1].
+A_1 = 124,000, z[m_c + 1024] uses f[4] = 2^18 on the phase-1 samples r[m - 2][1].
 
 The window is 256 pairs because 64 pairs picked the wrong phase on some seeds of
-the 1,000 m cable in the double-precision twin, and the hold is 1,024 symbols
-because starting the equalizer before the AGC has settled converged unreliably.
+the 1,000 m cable in the double-precision twin. It closes the hold rather than
+opening it, because the far end is a slave whose timing loop pulls in during the
+master's first few hundred CONVERGE symbols and moves the phase being measured,
+and because starting the equalizer before the AGC has settled converged
+unreliably.
 In slave mode the timing loop moves the sampling instant instead, and the main
 tap stays at M.
 
@@ -612,34 +615,48 @@ lasts at least 96 + 32,767 + L + 28 + 2^``SETTLE_EXP`` + 64 pairs before the mas
 residual check can end it, and longer than any burst of data at a retrain. A loud
 block after quiet blocks in ARMED means that the master failed its residual check
 and probes again, so the slave must see that probe whole too. A ``SLAVE_QUIET`` of
-0 acts as 1. The QUIET timeout applies in every state, and PROBE wins over it in
-the same slot.
+0 acts as 1. PROBE wins over the QUIET timeout in the same slot.
+
+The slave's QUIET timer restarts whenever it enters RUN, and the timeout does not
+run in SEEK_LOUD, so a slave waits for a master's probe as long as it takes. In
+SEEK_QUIET, RUN and ARMED the timeout (``BUSY``) applies as in master mode. A
+failed attempt of a slave is followed by a BACKOFF of one slot whatever the draw,
+because the master alone orders the link and its next probe must find the slave
+listening.
 
 HOLD
 ~~~~
 
 A master whose residual check passes enters HOLD at the slot where a slave would
-enter CONVERGE. TX is silent, decisions are invalid, the EC keeps filtering with its
-LMS frozen, the DC loop holds, and the energy blocks restart at the first HOLD slot.
-Because the block energy is taken on the residual, the echo of the master's own
-last PN symbols is cancelled and never counts as the slave.
+enter CONVERGE, that is slot n + 2 of the last residual block. TX is silent,
+decisions are invalid, the EC keeps filtering with its LMS frozen, the DC loop
+holds, and the energy blocks restart at the first HOLD slot. A block of HOLD is
+loud when its energy is above ``RESID_THR``. Because the block energy is taken on
+the residual, the echo of the master's own last PN symbols is cancelled as well as
+in the residual check that has just passed against the same threshold, so it never
+counts as the slave.
 
-The first loud block starts a count of loud blocks. Every following block must be
-loud, and a quiet one fails the attempt with cause ``TIMEOUT``, because the slave
-has stopped (its residual check failed, or it was reset). When the count reaches
-``PEER_BLOCKS`` (0 acts as 1), CONVERGE begins at slot n + 2 of that block. While no
-loud block has come, the attempt fails with cause ``TIMEOUT`` at the first slot
-start at which the slots counted from HOLD entry reach ``PEER_TIMEOUT`` * 1024, and
-a loud block decided in that slot wins.
+The first loud block sets a count of loud blocks to 1, and every following block
+must be loud and adds 1. A quiet block after the first loud one fails the attempt
+with cause ``TIMEOUT``, because the slave has stopped (its residual check failed,
+or it was reset). When the count reaches ``PEER_BLOCKS`` (0 acts as 1), CONVERGE
+begins at slot n + 2 of that block. While no loud block has come, the attempt fails
+with cause ``TIMEOUT`` at the first slot start at which the slots counted from HOLD
+entry reach ``PEER_TIMEOUT`` * 1024, and a loud block decided in that slot wins.
+This timeout uses no retry: it latches the cause and sets ``ATTEMPT_FAILED``, and
+BACKOFF follows with ``RETRIES_LEFT`` unchanged, so a master whose peer starts late
+keeps probing until it comes.
 
 Settings for two PHYs
 ~~~~~~~~~~~~~~~~~~~~~
 
 Both ends of a link are this block, one with ``ROLE`` = 0 and one with ``ROLE`` = 1,
 and the master always probes first. For every start order to end in DATA on both
-sides, the settings of the two ends must satisfy these relations, where L and
-``SETTLE_EXP`` are the slave's, d is the one-way cable delay in symbols (at most 40
-for 1,000 m) and the backoff and quiet settings are the master's:
+sides, the settings of the two ends must satisfy these relations. d is the one-way
+cable delay in symbols (at most 40 for 1,000 m). L, ``SETTLE_EXP``, ``SLAVE_QUIET``
+and ``QUIET_TIMEOUT`` are the slave's settings in the first four rows, ``WIDTH``,
+``UNIT``, ``QUIET_BLOCKS``, ``PEER_BLOCKS`` and ``PEER_TIMEOUT`` the master's, and in
+the last row L and ``SETTLE_EXP`` are the master's.
 
 .. list-table::
    :header-rows: 1
@@ -649,7 +666,11 @@ for 1,000 m) and the backoff and quiet settings are the master's:
      - defaults
    * - 64 * ``PEER_BLOCKS`` >= L + 32,891 + 2^``SETTLE_EXP`` + 1,024 + 64
      - the master transmits only after the slave's residual check has ended
-     - 35,840 >= 35,004
+     - 35,072 >= 35,004
+   * - 64 * ``PEER_BLOCKS`` < L + 32,891 + 2^``SETTLE_EXP`` + 1,024 + 192
+     - the slave's CONVERGE faces a silent line for under 192 + 2d symbols, so its
+       AGC does not climb on silence (a recommendation, not needed to converge)
+     - 35,072 < 35,132
    * - 64 * ``SLAVE_QUIET`` > (2^``WIDTH`` - 1) * ``UNIT`` + 1 + 64 * (``QUIET_BLOCKS`` + 2) + 2d
      - a master that failed its own check probes again before the slave's window
        ends
@@ -657,31 +678,38 @@ for 1,000 m) and the backoff and quiet settings are the master's:
    * - 1,024 * ``PEER_TIMEOUT`` > 64 * (``SLAVE_QUIET`` + 3) + 2d
      - an armed slave starts its probe before the master gives up
      - 4,096 > 2,320
-   * - 1,024 * ``QUIET_TIMEOUT`` (slave) > 64 * (``QUIET_BLOCKS`` + 2) + 64 * ``PEER_BLOCKS`` + 64 * ``SLAVE_QUIET``
-     - a slave started with the master sees the whole sequence
-     - 65,536 > 38,528
+   * - 1,024 * ``QUIET_TIMEOUT`` > L + 32,891 + 2^``SETTLE_EXP`` + 1,025 + 64 * (``SLAVE_QUIET`` + 2)
+     - an armed slave's timer, restarted when its run began, outlasts the master's
+       probe and the slave's own quiet window
+     - 65,536 > 37,117
 
 These orders then converge:
 
 - Both STARTs in one slot, or the master first: the master probes after its quiet
   window, the slave arms on that probe, and probes once the master is silent in HOLD.
-- The slave first: it waits in QUIET for the master's probe.
+- The slave first: it waits in SEEK_LOUD, without a timeout, for the master's probe.
 - The slave started during the master's probe, or too late to see a quiet block
-  before it: it sees no quiet-to-loud change, the master's HOLD times out, and the
-  master's retry arms the slave. This costs the master one retry.
-- The slave fails its residual check: its silence fails the master in HOLD, both
-  back off, and the slave arms on the master's next probe.
-- The master fails its residual check: it probes again within its backoff and quiet
-  window, before an armed slave's window ends, and the slave arms again.
+  before it: it sees no quiet-to-loud change, the master's HOLD times out without
+  using a retry, and the master's next probe arms the slave.
+- The master started long after the slave, or a slave started long after the
+  master: the waiting end keeps waiting (slave) or keeps probing (master) without
+  using retries, until the other comes.
+- The slave fails its residual check (one retry of the slave): its silence fails
+  the master in HOLD (one retry of the master), the slave is back in QUIET after one
+  slot, and it arms on the master's next probe.
+- The master fails its residual check (one retry of the master): it probes again
+  within its backoff and quiet window, before an armed slave's window ends, and the
+  slave arms again.
 - A retrain from either side: START silences that side, the other sees link loss
   within one activity window and goes to IDLE with ``LINK_DOWN``. Firmware answers
   ``LINK_DOWN`` with START. A slave whose START comes after the master's quiet
-  window has ended costs the master one retry, as above.
+  window has ended sees no quiet-to-loud change, and the master's HOLD times out
+  once, without using a retry, as above.
 
-A slave that reaches CONVERGE waits for the master's first symbols for up to
-64 * ``PEER_BLOCKS`` minus its own probe time, about 900 symbols with the defaults,
-well inside its activity and CONVERGE timeouts. Collisions are resolved by these
-timeouts and the backoff, never by the timing of two clocks.
+A slave that reaches CONVERGE waits for the master's first symbols for
+64 * ``PEER_BLOCKS`` minus its own probe time plus 2d, under about 200 symbols with
+the defaults, well inside its activity and CONVERGE timeouts. Collisions are
+resolved by these timeouts and the backoff, never by the timing of two clocks.
 
 LOAD and the residual check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -713,7 +741,8 @@ Failed attempts, BACKOFF and FAIL
 
 A failed attempt latches its cause and sets ``ATTEMPT_FAILED``. With retries left,
 the count is decremented and BACKOFF begins at the same slot boundary. Otherwise
-FAIL begins and ``FAILED`` is set. A spacing violation in QUIET, PROBE, CORRELATE,
+FAIL begins and ``FAILED`` is set. The HOLD timeout is the one exception: it
+always goes to BACKOFF and leaves the count as it is, even at zero. A spacing violation in QUIET, PROBE, CORRELATE,
 LOAD, HOLD or CONVERGE is a failed attempt with cause ``SPACING`` at the next slot start.
 In BACKOFF it only sets ``STROBE_ERR``.
 
@@ -721,7 +750,8 @@ The backoff LFSR is 16 bits, b = {b[14:0], b[15] xor b[14] xor b[12] xor b[3]},
 with a 1 forced into the feedback when b is 0. It advances at every slot start in
 every phase and is loaded with ``SEED`` at reset and on every write of
 ``HEK_BACKOFF``. BACKOFF lasts (b[WIDTH-1:0] * ``UNIT``) + 1 slots, with b taken at
-the slot where BACKOFF begins (before that slot's advance). WIDTH 0 gives one slot.
+the slot where BACKOFF begins (before that slot's advance). WIDTH 0 gives one slot,
+and so does every BACKOFF of a slave (``ROLE`` = 1).
 
 START, STOP and retrain
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -900,7 +930,7 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x68
      - ``HEK_PEER``
      - RW
-     - [9:0] PEER_BLOCKS (560), [15:12] PEER_TIMEOUT (4), [23:16] SLAVE_QUIET (32)
+     - [9:0] PEER_BLOCKS (548), [15:12] PEER_TIMEOUT (4), [23:16] SLAVE_QUIET (32)
 
 Every configuration field is live: it applies from the cycle after the write, with
 three exceptions. ``CONV_LATENCY``, ``PN_SEED`` and ``ROLE`` are sampled when QUIET is

@@ -52,6 +52,7 @@ package hek_pkg;
   localparam int unsigned ResidBlocks = 16;
   localparam int unsigned ArmBlocks = 512;
   localparam int unsigned MasterMeasurePairs = 256;
+  localparam int unsigned MasterMeasureFirst = 768;
 
   typedef logic signed [1:0] hek_sym_t;
 
@@ -346,7 +347,7 @@ package hek_pkg;
       agc_target: 10'd500,
       pn_seed: 15'h7FFF,
       dc_shift: 4'd14,
-      peer_blocks: 10'd560,
+      peer_blocks: 10'd548,
       peer_timeout: 4'd4,
       slave_quiet: 8'd32
   };
