@@ -3,7 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and
 saw only the requirements and the plan. A second set of cases came later from a
-reading of the plan and the requirements. Every case below was worked through
+reading of the plan and the requirements. Rows R1 to R5 come from a review of the
+plan's revisions after the first build, and rows T1 to T9 from a review of the
+specification of two PHYs on one line and the master-mode main tap, by a reviewer
+who had not written it and worked each start order through slot by slot. Every case below was worked through
 against the plan, and the plan or the specification was changed where it held.
 The last column names the test or run that covers the case. A test that is not
 yet in the suite, or that is in it as a listed known failure, says so, and the
@@ -142,9 +145,9 @@ known issues carry the same line.
        first transmits and keeps the other in QUIET, then times out, and the roles
        swap until the retries run out.
      - major
-     - The master probes first and then stays silent with its taps held while the
-       slave probes. Not built yet.
-     - two-instance test, not yet in the suite
+     - The master probes first and then stays silent in HOLD with its taps held
+       while the slave probes (rows R1 to R3 and T1 to T8).
+     - ``link2`` and the start-order tests of the two-instance testbench
    * - S2
      - A silent far end looks like a perfect link, because zero is a legal decision
        and the MSE stays low, so link loss is never seen and collapsed taps can
@@ -158,6 +161,121 @@ known issues carry the same line.
        delay-preserving FFE keeps a half-symbol offset where cursor and precursor
        are equal, so some lengths fail as master.
      - major
-     - The delay rule applies only in slave mode. In master mode the main tap starts
-       on the stronger T/2 phase and adaptation is free. Not built yet.
-     - far-end phase sweep, not yet in the suite
+     - The delay rule applies only in slave mode. In master mode the main tap moves
+       to the stronger T/2 phase at the end of the equalizer's hold, and adaptation
+       is free after it (row T9).
+     - ``make twin-master`` (every cable, eight phases), and the master-mode phase
+       sweep of the two-instance testbench
+   * - R1
+     - The master's HOLD count expires after the slave's residual check failed, the
+       master enters CONVERGE against a silent line, all decisions are 0 and the
+       MSE falls, so DATA would be declared.
+     - critical
+     - DATA entry and link loss require far-end activity (row S2), and every block
+       of the HOLD count must be loud, so a slave that stops fails the master in
+       HOLD.
+     - ``link_loss``, two-instance test with a slave residual failure
+   * - R2
+     - Any end of the master's transmission releases the slave. At a retrain from
+       the slave, the slave counts the master's DATA as the loud block and probes
+       before the master, then blocks the master's QUIET for good. A master that
+       fails its own residual check releases a waiting slave the same way.
+     - critical
+     - The slave arms only on a quiet-to-loud change after QUIET entry followed by
+       a run of 512 loud blocks, and its quiet window is longer than the master's
+       longest backoff plus quiet window.
+     - two-instance tests: retrain from the slave, master residual failure, slave
+       started during the master's probe; probe unit test of every arc of the slave
+       QUIET table
+   * - R3
+     - For 96 + L symbols after the master stops transmitting, its raw samples
+       still carry its own PN echo, so a raw-sample detector starts the HOLD count
+       at HOLD entry and the master transmits inside the slave's residual check.
+     - critical
+     - HOLD measures energy on the EC residual with the EC filtering and its LMS
+       frozen, and every block of the count must stay loud.
+     - two-instance ``order_master_first``, model comparison of the HOLD count
+       start
+   * - R4
+     - An echo-tail extension would turn a reflection in the last four taps into a
+       false tail (about 18 dB of residual on c_tail).
+     - major
+     - The tail gain is loaded only when the phase's last taps share one sign and
+       decay at the programmed rate. The tail was studied on the twin and not
+       built, because it reached 35.7 dB, not 45 dB, on c1000_open (known issues).
+       On c_tail the rule loaded a gain of zero on every seed.
+     - ``make twin-tail``
+   * - R5
+     - This round's additions (pipeline stage, HOLD, master phase measurement,
+       tail) come to about 2,700 NAND2 against 2,966 left before upsizing.
+     - major
+     - Savings were found per unit and measured with synthesis before the additions
+       landed. The tail was not built.
+     - ``make synth`` at every landing
+   * - T1
+     - A peer that starts late never links. With the master at slot 0 and the
+       slave at 125,000, the slave enters QUIET during the master's last probe,
+       the master ends in FAIL after four HOLD timeouts and the slave fails BUSY
+       until it reaches FAIL too. Firmware has a rule for LINK_DOWN only.
+     - critical
+     - A HOLD timeout with no loud block uses no retry, and a slave's QUIET timeout
+       does not run in SEEK_LOUD. An absent peer costs time but no retry.
+     - probe unit test (HOLD timeout at zero retries, slave waiting in SEEK_LOUD);
+       two-instance test with the slave started late
+   * - T2
+     - The slave's QUIET timeout is shorter than a master retry cycle. With the
+       slave started 10,000 slots after the master, it arms at 73,745 on the
+       master's second probe and fails BUSY at 75,536.
+     - major
+     - The slave's QUIET timer restarts when it enters RUN, and the fourth relation
+       of the settings counts from there.
+     - two-instance ``order_slave_in_probe``
+   * - T3
+     - After a slave residual failure with a master draw of 0 and a slave draw of
+       15, the master's retry probe starts before the slave is back in QUIET, so
+       the slave ignores it.
+     - moderate
+     - Every BACKOFF of a slave lasts one slot.
+     - two-instance ``order_slave_resid``
+   * - T4
+     - With PEER_BLOCKS at 560 the slave's CONVERGE faces a silent line for about
+       900 symbols, and its AGC climbs from code 16 to 30 on silence.
+     - moderate
+     - PEER_BLOCKS resets to 548, and an upper-bound relation keeps the silent wait
+       under 192 + 2d symbols.
+     - ``link2``
+   * - T5
+     - The default FFE and DFE gear 0 has DUR 10, so it covers exactly the symbols
+       whose updates the 1,024-symbol hold skips, and the large step never runs.
+     - moderate
+     - None. The gear defaults were chosen on the twin with the hold in place and
+       meet the slave-mode targets. Firmware can lengthen gear 0 with DUR0.
+     - ``link`` at +-100 ppm
+   * - T6
+     - HOLD did not name its loud threshold. With QUIET_THR, a master whose check
+       passes near RESID_THR finds its first HOLD block loud from the draining
+       error of its own last PN symbols and fails on the next quiet block.
+     - moderate
+     - HOLD compares its blocks with RESID_THR, the threshold that the draining
+       error has just passed in the residual check.
+     - two-instance ``order_master_first``
+   * - T7
+     - It was open whether the first loud block of HOLD counts as 1, and whether
+       the last residual block's decision falls in HOLD's energy restart slot.
+     - minor
+     - The first loud block sets the count to 1, and HOLD begins at slot n + 2 of
+       the last residual block, which is the decision itself.
+     - model comparison of the HOLD entry and exit slots
+   * - T8
+     - The settings text gave SLAVE_QUIET to the master.
+     - minor
+     - Each relation names the end whose settings it reads.
+     - none, a text fix
+   * - T9
+     - The master's phase window at the start of CONVERGE carries the slave's
+       symbols while the slave's timing loop is still pulling in, so the phase
+       measured can differ by half a symbol from the one that follows.
+     - moderate
+     - The window is the last 256 pairs of the 1,024-symbol hold, and the reload
+       applies from z[m_c + 1024].
+     - master-mode phase sweep of the two-instance testbench
