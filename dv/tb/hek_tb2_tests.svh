@@ -66,6 +66,16 @@ task automatic wait_link(longint max_cycles, output bit reached);
   tb_error($sformatf("no link: master %s, slave %s", master.phase_text(), slave.phase_text()));
 endtask
 
+task automatic expect_retries_left(int end_index, int expected);
+  int phase;
+  int retries_left;
+  int cause;
+  if (end_index == EndMaster) master.read_status(phase, retries_left, cause);
+  else slave.read_status(phase, retries_left, cause);
+  tb_check(retries_left == expected, $sformatf(
+           "%s: %0d retries left, expected %0d", end_name(end_index), retries_left, expected));
+endtask
+
 // DATA entry against the end's own probe
 function automatic longint data_after_probe(int end_index);
   longint slot;
@@ -229,6 +239,9 @@ task automatic test_order_slave_in_probe();
   tb_check(phases_contain(EndMaster, "LOAD HOLD BACKOFF QUIET PROBE"),
            "the master did not fail from HOLD and retry");
   expect_phases(EndSlave, "QUIET PROBE CORR LOAD CONV DATA");
+  // the HOLD timeout with no loud block uses no retry
+  expect_retries_left(EndMaster, 3);
+  expect_retries_left(EndSlave, 3);
 endtask
 
 // the slave fails its residual check: the master must fail from HOLD, not enter CONVERGE
@@ -247,6 +260,8 @@ task automatic test_order_slave_resid();
            "the master did not fail from HOLD after the slave fell silent");
   tb_check(master.irq_seen[IrqAttemptFailed] == 1, $sformatf(
            "master: %0d failed attempts, expected 1", master.irq_seen[IrqAttemptFailed]));
+  expect_retries_left(EndMaster, 2);
+  expect_retries_left(EndSlave, 2);
 endtask
 
 // the master fails its own residual check while the armed slave waits
@@ -301,35 +316,36 @@ task automatic test_order_slave_reset();
            "the master did not fail from HOLD after the slave's reset");
   tb_check(phases_contain(EndSlave, "CORR IDLE QUIET"),
            "the slave's reset did not fall in its probe");
+  // loud blocks, then a quiet one: this HOLD failure uses a retry
+  expect_retries_left(EndMaster, 2);
 endtask
 
-// A slave alone on a silent line never probes: it waits in QUIET until the
-// timeout, backs off and ends in FAIL with cause BUSY. The master stays in reset.
+// A slave alone on a silent line never probes. Once it has seen a quiet block
+// it waits in SEEK_LOUD, where the QUIET timeout does not run, so even a short
+// timeout never ends the attempt. The master stays in reset.
 localparam int ShortQuietTimeout = 2;
 
 task automatic test_slave_alone();
   bit reached;
-  int phase;
-  int retries_left;
-  int cause;
-  cycle_budget = 2_000_000;
+  cycle_budget = 1_000_000;
   repeat (4) @(posedge clk);
   slave.rst_n <= 1'b1;
   repeat (2) @(posedge clk);
   slave.bring_up(1'b0);
   slave.apb_write(slave.addr_quiet, (ShortQuietTimeout << 24) | (8 << 16) | 16);
   start_end(EndSlave);
-  wait_end_phase(EndSlave, PhFail, 1_500_000, reached);
-  tb_check(reached, "the slave did not end in FAIL");
-  slave.read_status(phase, retries_left, cause);
-  tb_check(cause == int'(CauseBusy), $sformatf("slave cause %0d, expected BUSY", cause));
-  tb_check(
-      slave.irq_seen[IrqAttemptFailed] == 3, $sformatf(
-      "slave: %0d failed attempts with retries left, expected 3", slave.irq_seen[IrqAttemptFailed]
-      ));
-  expect_phases(EndSlave, "QUIET BACKOFF QUIET BACKOFF QUIET BACKOFF QUIET FAIL");
+  wait_end_phase(EndSlave, PhProbe, 40 * ShortQuietTimeout * 1024 * 10, reached);
+  tb_check(!reached, "the slave probed on a silent line");
+  expect_phases(EndSlave, "QUIET");
+  tb_check(slave.irq_seen[IrqAttemptFailed] == 0, $sformatf(
+           "slave: %0d failed attempts on a silent line", slave.irq_seen[IrqAttemptFailed]));
   figure($sformatf(
-         "slave_alone %s: slave phases %s, cause %0d", cable_name, slave.phase_text(), cause));
+         "slave_alone %s: slave phases %s after %0d slots, QUIET timeout %0d slots",
+         cable_name,
+         slave.phase_text(),
+         40 * ShortQuietTimeout * 1024,
+         ShortQuietTimeout * 1024
+         ));
 endtask
 
 // A master alone whose own converter runs at PPM from the block's clock, so its
