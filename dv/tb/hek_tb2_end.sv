@@ -106,6 +106,7 @@ module hek_tb2_end #(
   int stream_code[SCount];
   longint matched[SCount];
   int mismatches;
+  bit keep_going;
   bit model_running;
 
   // slot tracking from the strobes this block sees
@@ -153,6 +154,8 @@ module hek_tb2_end #(
 
   function automatic void end_init(int run_seed);
     seed = run_seed;
+    // debugging aid: count mismatches but run the test to its end
+    if (!$value$plusargs("KEEP_GOING=%d", keep_going)) keep_going = 1'b0;
     pcs_state = 64'hD1B5_4A32_D192_ED03 ^ (longint'(run_seed) << 8) ^ longint'(End + 1);
     regs_init();
     for (int s = 0; s < int'(SCount); s++) begin
@@ -249,7 +252,7 @@ module hek_tb2_end #(
         void'(observed_q[s].pop_front());
       end
     end
-    if (mismatches > ContextLines) abort_request = 1'b1;
+    if (mismatches > ContextLines && !keep_going) abort_request = 1'b1;
   endfunction
 
   // The model holds the state of a cycle before that cycle is fed to it, so the
