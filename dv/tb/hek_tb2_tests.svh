@@ -276,6 +276,8 @@ task automatic test_order_master_resid();
            "master: %0d failed attempts, expected 1", master.irq_seen[IrqAttemptFailed]));
   expect_phases(EndMaster, "QUIET PROBE CORR LOAD BACKOFF QUIET PROBE CORR LOAD HOLD CONV DATA");
   expect_phases(EndSlave, "QUIET PROBE CORR LOAD CONV DATA");
+  expect_retries_left(EndMaster, 2);
+  expect_retries_left(EndSlave, 3);
 endtask
 
 // retrain from one side in DATA: the other sees link loss and its firmware answers with START
@@ -367,6 +369,8 @@ task automatic test_master_alone();
   repeat (200) @(posedge clk);
   tb_check(master.causes.size() == 1 && master.causes[0] == int'(CauseTimeout), $sformatf(
            "master causes %p, expected one TIMEOUT", master.causes));
+  // a HOLD timeout with no loud block uses no retry
+  expect_retries_left(EndMaster, 3);
   expect_phases(EndMaster, "QUIET PROBE CORR LOAD HOLD BACKOFF");
   figure($sformatf(
          "master_alone %s %0.1f ppm: master phases %s", cable_name, ppm, master.phase_text()));
