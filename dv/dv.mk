@@ -49,8 +49,10 @@ TB2_TEST_REGEX := ^(link2|order_.*|sweep2_[0-9]|slave_alone|master_alone)$$
 TEST_BIN = $(if $(shell echo '$(TEST)' | grep -E '$(TB2_TEST_REGEX)'),$(TB2_BIN),$(SIM_BIN))
 SUITE_LINK_TESTS = $(shell grep -v '^\s*\#' dv/tests/suite.txt | awk '{print $$1}' | grep -E '$(TB2_TEST_REGEX)')
 
+# Verilator's own make does not see the C objects change, so the old binary goes first
 $(TB2_BIN): $(RTL_F) $(RTL_SRC) $(TB2_SRC) $(TB_INC) $(DPI_OBJ)
 	@mkdir -p $(TB2_DIR)
+	@rm -f $@
 	verilator $(subst --top-module $(TB_TOP),--top-module $(TB2_TOP),$(VERILATOR_TB_FLAGS)) \
 	  -Mdir $(TB2_DIR) +incdir+dv/tb -f $(RTL_F) $(TB2_SRC) $(abspath $(DPI_OBJ)) -LDFLAGS -lm \
 	  > $(TB2_DIR)/build.log 2>&1 || { tail -40 $(TB2_DIR)/build.log; exit 1; }
