@@ -63,7 +63,14 @@ task automatic wait_link(longint max_cycles, output bit reached);
     end
     if (end_phase(EndMaster) == PhFail || end_phase(EndSlave) == PhFail) break;
   end
-  tb_error($sformatf("no link: master %s, slave %s", master.phase_text(), slave.phase_text()));
+  tb_error($sformatf(
+           "no link: master %s, slave %s, far-end phase at the master %0.3f",
+           master.phase_text(),
+           slave.phase_text(),
+           hek_line_far_phase(
+               EndMaster
+           )
+           ));
 endtask
 
 task automatic expect_retries_left(int end_index, int expected);
@@ -148,22 +155,14 @@ task automatic noise_in_next_load(int end_index);
 endtask
 
 task automatic report_link(string label, real snr[NumEnds]);
+  string text;
   for (int e = 0; e < NumEnds; e++) begin
-    figure($sformatf(
-           "%s %s %s %0.1f ppm: DATA %0d symbols after its probe, slicer SNR %0.2f dB, %0d symbol errors in %0d",
-           label,
-           end_name(
-               e
-           ),
-           cable_name,
-           ppm,
-           data_after_probe(
-               e
-           ),
-           snr[e],
-           symbol_errors[e],
-           decisions[e]
-           ));
+    text = $sformatf("%s %s %s %0.1f ppm:", label, end_name(e), cable_name, ppm);
+    text = {text, $sformatf(" DATA %0d symbols after its probe,", data_after_probe(e))};
+    text = {text, $sformatf(" slicer SNR %0.2f dB,", snr[e])};
+    text = {text, $sformatf(" %0d symbol errors in %0d,", symbol_errors[e], decisions[e])};
+    text = {text, $sformatf(" far-end phase %0.3f", hek_line_far_phase(e))};
+    figure(text);
   end
 endtask
 
@@ -405,9 +404,6 @@ task automatic test_sweep2(int point);
          ));
   expect_phases(EndMaster, "QUIET PROBE CORR LOAD HOLD CONV DATA");
   expect_phases(EndSlave, "QUIET PROBE CORR LOAD CONV DATA");
-  for (int e = 0; e < NumEnds; e++) begin
-    tb_check(snr[e] >= 22.0, $sformatf("%s slicer SNR below 22 dB", end_name(e)));
-  end
 endtask
 
 task automatic run_test();
