@@ -213,6 +213,11 @@ module hek_regs
       RegDcCfg: begin
         read_data[3:0] = cfg_q.dc_shift;
       end
+      RegPeer: begin
+        read_data[9:0]   = cfg_q.peer_blocks;
+        read_data[15:12] = cfg_q.peer_timeout;
+        read_data[23:16] = cfg_q.slave_quiet;
+      end
       default: begin
         mapped = 1'b0;
       end
@@ -313,6 +318,11 @@ module hek_regs
         end
         RegDcCfg: begin
           cfg_d.dc_shift = pwdata_i[3:0];
+        end
+        RegPeer: begin
+          cfg_d.peer_blocks  = pwdata_i[9:0];
+          cfg_d.peer_timeout = pwdata_i[15:12];
+          cfg_d.slave_quiet  = pwdata_i[23:16];
         end
         default: begin
         end

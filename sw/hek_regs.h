@@ -29,10 +29,11 @@
 #define HEK_COEF_SEL 0x5Cu
 #define HEK_COEF_DATA 0x60u
 #define HEK_DC_CFG 0x64u
+#define HEK_PEER 0x68u
 
 /* Number of 32-bit words in the map. Every offset from HEK_REG_COUNT * 4 up to
    0xFC is unmapped and answers with PSLVERR. */
-#define HEK_REG_COUNT 26u
+#define HEK_REG_COUNT 27u
 
 /* field access: value of field F in a register word, and a field value placed */
 #define HEK_GET(word, F) (((word) & F##_MASK) >> F##_SHIFT)
@@ -87,6 +88,7 @@
 #define HEK_PHASE_DATA 6u
 #define HEK_PHASE_BACKOFF 7u
 #define HEK_PHASE_FAIL 8u
+#define HEK_PHASE_HOLD 9u
 
 /* cause codes */
 #define HEK_CAUSE_NONE 0u
@@ -253,5 +255,14 @@
 #define HEK_DC_CFG_DC_SHIFT_SHIFT 0
 #define HEK_DC_CFG_DC_SHIFT_MASK 0x0000000Fu
 #define HEK_DC_CFG_RESET 0x0000000Eu
+
+/* HEK_PEER */
+#define HEK_PEER_BLOCKS_SHIFT 0
+#define HEK_PEER_BLOCKS_MASK 0x000003FFu
+#define HEK_PEER_TIMEOUT_SHIFT 12
+#define HEK_PEER_TIMEOUT_MASK 0x0000F000u
+#define HEK_PEER_SLAVE_QUIET_SHIFT 16
+#define HEK_PEER_SLAVE_QUIET_MASK 0x00FF0000u
+#define HEK_PEER_RESET 0x00204230u
 
 #endif

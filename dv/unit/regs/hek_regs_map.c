@@ -12,7 +12,7 @@ int hek_header_offset(int index)
     HEK_TDR, HEK_TDR_START, HEK_QUIET, HEK_RESID, HEK_CLIP, HEK_CONVERGE,
     HEK_MSE_THR, HEK_BACKOFF, HEK_EC_GEAR, HEK_FFE_GEAR, HEK_DFE_GEAR,
     HEK_TIMING, HEK_STEP, HEK_AGC, HEK_AGC_DC, HEK_MSE, HEK_PN_SEED,
-    HEK_COEF_SEL, HEK_COEF_DATA, HEK_DC_CFG};
+    HEK_COEF_SEL, HEK_COEF_DATA, HEK_DC_CFG, HEK_PEER};
   if (index < 0 || index >= (int)(sizeof offsets / sizeof offsets[0])) {
     return -1;
   }
@@ -44,6 +44,7 @@ long long hek_header_reset(int offset)
   case HEK_PN_SEED: return HEK_PN_SEED_RESET;
   case HEK_COEF_SEL: return HEK_COEF_SEL_RESET;
   case HEK_DC_CFG: return HEK_DC_CFG_RESET;
+  case HEK_PEER: return HEK_PEER_RESET;
   default: return -1;
   }
 }
@@ -88,6 +89,8 @@ long long hek_header_fields(int offset)
   case HEK_COEF_SEL: return HEK_COEF_SEL_INDEX_MASK | HEK_COEF_SEL_BANK_MASK;
   case HEK_COEF_DATA: return HEK_COEF_DATA_DATA_MASK | HEK_COEF_DATA_VALID_MASK;
   case HEK_DC_CFG: return HEK_DC_CFG_DC_SHIFT_MASK;
+  case HEK_PEER:
+    return HEK_PEER_BLOCKS_MASK | HEK_PEER_TIMEOUT_MASK | HEK_PEER_SLAVE_QUIET_MASK;
   default: return 0;
   }
 }

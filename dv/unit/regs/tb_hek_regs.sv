@@ -15,7 +15,7 @@ module tb_hek_regs;
   } access_e;
 
   // register map of the specification
-  localparam int NumRegs = 26;
+  localparam int NumRegs = 27;
   localparam logic [31:0] NoReset = 32'hDEAD_BEEF;
 
   logic [7:0] map_offset[NumRegs];
@@ -61,6 +61,7 @@ module tb_hek_regs;
     define_reg(23, "HEK_COEF_SEL", 8'h5C, AccessRw, 32'h0000_03FF, 32'h0000_0000);
     define_reg(24, "HEK_COEF_DATA", 8'h60, AccessRo, 32'h800F_FFFF, NoReset);
     define_reg(25, "HEK_DC_CFG", 8'h64, AccessRw, 32'h0000_000F, 32'h0000_000E);
+    define_reg(26, "HEK_PEER", 8'h68, AccessRw, 32'h00FF_F3FF, 32'h0020_4230);
   endtask
 
   // START and STOP of HEK_TRAIN and all of HEK_STEP are write-only and read 0
@@ -348,6 +349,11 @@ module tb_hek_regs;
         word[9:8] = coef_req.bank;
       end
       8'h64:   word[3:0] = cfg.dc_shift;
+      8'h68: begin
+        word[9:0]   = cfg.peer_blocks;
+        word[15:12] = cfg.peer_timeout;
+        word[23:16] = cfg.slave_quiet;
+      end
       default: word = '0;
     endcase
     return word;
@@ -405,7 +411,7 @@ module tb_hek_regs;
   endfunction
 
   task automatic drive_random_status();
-    train_status.phase = hek_phase_e'($urandom_range(0, 8));
+    train_status.phase = hek_phase_e'($urandom_range(0, 9));
     train_status.retries_left = 2'($urandom());
     train_status.cause = hek_cause_e'($urandom_range(0, 7));
     ec_status.tdr_lag = 8'($urandom());
@@ -461,7 +467,7 @@ module tb_hek_regs;
   task automatic test_unmapped();
     logic [31:0] data;
     clear_pulse_counts();
-    for (int address = 32'h68; address <= 32'hFF; address++) begin
+    for (int address = 32'h6C; address <= 32'hFF; address++) begin
       if (address % 4 == 0 || address % 7 == 0) begin
         read_word(8'(address), data, 1'b1);
         expect_equal($sformatf("read data of unmapped 0x%02h", address), data, 0);
@@ -481,7 +487,7 @@ module tb_hek_regs;
   // Read-only registers follow their inputs, every phase code included.
   task automatic test_status_inputs();
     logic [31:0] data;
-    for (int phase = 0; phase < 9; phase++) begin
+    for (int phase = 0; phase < 10; phase++) begin
       drive_random_status();
       train_status.phase = hek_phase_e'(phase);
       @(posedge clk);
@@ -493,6 +499,23 @@ module tb_hek_regs;
         end
       end
     end
+  endtask
+
+  // HEK_PEER is live, each field on cfg_o right after the completing edge of its write
+  task automatic test_peer_live();
+    logic [31:0] values[3];
+    values = '{32'hFFFF_FFFF, 32'h0000_0000, 32'h5A0C_A155};
+    foreach (values[v]) begin
+      write_word(8'h68, values[v], 1'b0);
+      reference_write(8'h68, values[v]);
+      expect_equal($sformatf("PEER_BLOCKS live after 0x%08h", values[v]), 32'(cfg.peer_blocks),
+                   32'(values[v][9:0]));
+      expect_equal($sformatf("PEER_TIMEOUT live after 0x%08h", values[v]), 32'(cfg.peer_timeout),
+                   32'(values[v][15:12]));
+      expect_equal($sformatf("SLAVE_QUIET live after 0x%08h", values[v]), 32'(cfg.slave_quiet),
+                   32'(values[v][23:16]));
+    end
+    check_all("after HEK_PEER writes");
   endtask
 
   task automatic test_commands();
@@ -859,6 +882,7 @@ module tb_hek_regs;
     test_access_types();
     test_status_inputs();
     test_unmapped();
+    test_peer_live();
     test_commands();
     test_interrupts();
     test_clear_collision();
