@@ -68,6 +68,14 @@ package hek_pkg;
     PhHold = 4'd9
   } hek_phase_e;
 
+  // states of a slave's QUIET phase
+  typedef enum logic [1:0] {
+    SlaveSeekQuiet = 2'd0,
+    SlaveSeekLoud = 2'd1,
+    SlaveRun = 2'd2,
+    SlaveArmed = 2'd3
+  } hek_slave_quiet_e;
+
   typedef enum logic [2:0] {
     CauseNone = 3'd0,
     CauseBusy = 3'd1,

@@ -37,13 +37,17 @@ module hek_probe
   localparam int unsigned BackoffWidth = 16;
   localparam int unsigned BackoffDrawWidth = 7;
 
-  // phase timer, in slots; QUIET_TIMEOUT and CONV_TIMEOUT count units of 1024
+  // phase timer, in slots; QUIET_TIMEOUT, PEER_TIMEOUT and CONV_TIMEOUT count units of 1024
   localparam int unsigned TimerLowWidth = 10;
   localparam int unsigned TimerHighWidth = 8;
   localparam int unsigned TimerWidth = TimerLowWidth + TimerHighWidth;
 
-  // event counter: quiet blocks, passed residual blocks, hold window, backoff draw
+  // event counter: quiet blocks, slave run and quiet counts, passed residual blocks,
+  // loud blocks in HOLD, hold window, backoff draw
   localparam int unsigned CountWidth = 16;
+  localparam int unsigned CountLimitWidth = $bits(cfg_i.peer_blocks);
+  localparam logic [CountWidth-1:0] HoldCountBound = CountWidth'(1) << CountLimitWidth;
+  localparam logic [CountWidth-1:0] ArmedCountBound = CountWidth'(1) << $bits(cfg_i.slave_quiet);
 
   // slot index of the last slot before each scheduled change
   localparam logic [SlotIndexWidth-1:0] LastProbeSlot = SlotIndexWidth'(LeadInSlots - 1);
@@ -104,9 +108,15 @@ module hek_probe
   logic [TimerWidth-1:0] timer_inc;
   logic [TimerWidth-1:0] backoff_timer_inc;
   logic [TimerLowWidth-1:0] backoff_low_inc;
+  logic [TimerHighWidth-1:0] timeout_units;
+  logic timeout_reached;
   logic [CountWidth-1:0] count_d;
   logic [CountWidth-1:0] count_q;
   logic [CountWidth-1:0] count_inc;
+  logic [CountLimitWidth-1:0] count_limit;
+  logic count_reached;
+  hek_slave_quiet_e slave_d;
+  hek_slave_quiet_e slave_q;
   logic quiet_fresh_d;
   logic quiet_fresh_q;
   logic settling_d;
@@ -131,6 +141,8 @@ module hek_probe
   logic [EnergyWidth-1:0] energy_limit;
   logic energy_now;
   logic energy_over_now;
+  logic energy_loud;
+  logic energy_quiet;
   logic eq_relevant;
   logic eq_flag;
   logic eq_pending_d;
@@ -143,6 +155,9 @@ module hek_probe
   // decisions of this cycle
   logic enter_quiet;
   logic quiet_first_slot;
+  logic quiet_done;
+  logic slave_phase;
+  logic hold_start;
   logic settle_end;
   logic attempt_failed;
   hek_cause_e failed_cause;
@@ -261,12 +276,14 @@ module hek_probe
 
   // Block and symbol results
 
-  assign energy_limit = (phase_q == PhQuiet) ? EnergyWidth'(cfg_i.quiet_thr)
-                                             : EnergyWidth'(cfg_i.resid_thr);
+  assign energy_limit = (phase_q == PhLoad) ? EnergyWidth'(cfg_i.resid_thr)
+                                            : EnergyWidth'(cfg_i.quiet_thr);
 
   // The block that closed just before a restart still reports in the restart slot.
   assign energy_now = (energy_i.valid && !restart_slot_q) || energy_pending_q;
   assign energy_over_now = energy_pending_q ? energy_over_q : (energy_i.value > energy_limit);
+  assign energy_loud = energy_now && energy_over_now;
+  assign energy_quiet = energy_now && !energy_over_now;
 
   always_comb begin
     energy_pending_d = energy_now;
@@ -322,6 +339,37 @@ module hek_probe
       && ((timer_q[TimerWidth-1:TimerLowWidth] >= TimerHighWidth'(count_q))
           || (cfg_i.backoff_unit == '0));
 
+  // one timeout compare and one count compare, with the limit of the phase
+  always_comb begin
+    if (phase_q == PhQuiet) begin
+      timeout_units = cfg_i.quiet_timeout;
+    end else if (phase_q == PhHold) begin
+      timeout_units = TimerHighWidth'(cfg_i.peer_timeout);
+    end else begin
+      timeout_units = cfg_i.conv_timeout;
+    end
+
+    if (phase_q == PhHold) begin
+      count_limit = cfg_i.peer_blocks;
+    end else if (role_q) begin
+      count_limit = CountLimitWidth'(cfg_i.slave_quiet);
+    end else begin
+      count_limit = CountLimitWidth'(cfg_i.quiet_blocks);
+    end
+  end
+
+  assign timeout_reached = timer_inc[TimerWidth-1:TimerLowWidth] >= timeout_units;
+  assign count_reached = count_inc >= CountWidth'(count_limit);
+
+  assign slave_phase = (phase_q == PhQuiet) && role_q;
+
+  // The slave's QUIET state lives in the two flops of the LOAD check steps, which are free
+  // in QUIET and cleared at every phase change.
+  assign slave_q = hek_slave_quiet_e'({measuring_q, settling_q});
+
+  // A limit of 0 acts as 1 here without a special case, because count_inc is at least 1.
+  assign quiet_done = energy_quiet && count_reached && (!role_q || (slave_q == SlaveArmed));
+
   // 2^HOLD_EXP is reached once any bit at or above HOLD_EXP is set
   assign hold_reached = (count_inc >> cfg_i.hold_exp) != '0;
 
@@ -344,6 +392,7 @@ module hek_probe
     count_d = count_q;
     settling_d = settling_q;
     measuring_d = measuring_q;
+    slave_d = slave_q;
     if (slot_end) begin
       timer_d = (phase_q == PhBackoff) ? backoff_timer_inc : timer_inc;
     end
@@ -376,14 +425,47 @@ module hek_probe
           PhQuiet: begin
             if (quiet_fresh_q) begin
               quiet_first_slot = 1'b1;
-            end else if (energy_now && !energy_over_now
-                         && (count_inc >= CountWidth'(cfg_i.quiet_blocks))) begin
+            end else if (quiet_done) begin
               phase_d = PhProbe;
-            end else if (timer_inc[TimerWidth-1:TimerLowWidth] >= cfg_i.quiet_timeout) begin
+            end else if (timeout_reached) begin
               attempt_failed = 1'b1;
               failed_cause   = CauseBusy;
-            end else if (energy_now) begin
+            end else if (energy_now && !role_q) begin
               count_d = energy_over_now ? '0 : count_inc;
+            end else if (energy_now) begin
+              case (slave_q)
+                SlaveSeekQuiet: begin
+                  if (!energy_over_now) begin
+                    slave_d = SlaveSeekLoud;
+                  end
+                end
+                SlaveSeekLoud: begin
+                  if (energy_over_now) begin
+                    slave_d = SlaveRun;
+                    count_d = CountWidth'(1);
+                  end
+                end
+                SlaveRun: begin
+                  if (!energy_over_now) begin
+                    slave_d = SlaveSeekLoud;
+                  end else if (count_inc == CountWidth'(ArmBlocks)) begin
+                    slave_d = SlaveArmed;
+                    count_d = '0;
+                  end else begin
+                    count_d = count_inc;
+                  end
+                end
+                SlaveArmed: begin
+                  if (!energy_over_now) begin
+                    count_d = count_inc;
+                  end else if (count_q != '0) begin
+                    slave_d = SlaveRun;
+                    count_d = CountWidth'(1);
+                  end
+                end
+                default: begin
+                end
+              endcase
             end
           end
           PhProbe: begin
@@ -419,16 +501,30 @@ module hek_probe
                 attempt_failed = 1'b1;
                 failed_cause   = CauseResidual;
               end else if (count_inc == CountWidth'(ResidBlocks)) begin
-                phase_d = PhConverge;
+                phase_d = role_q ? PhConverge : PhHold;
               end else begin
                 count_d = count_inc;
               end
             end
           end
+          // The timeout only runs until the first loud block, and from then on a quiet
+          // block ends the attempt.
+          PhHold: begin
+            if (energy_loud) begin
+              if (count_reached) begin
+                phase_d = PhConverge;
+              end else begin
+                count_d = count_inc;
+              end
+            end else if ((count_q != '0) ? energy_now : timeout_reached) begin
+              attempt_failed = 1'b1;
+              failed_cause   = CauseTimeout;
+            end
+          end
           PhConverge: begin
             if (eq_now && eq_flag_now && hold_reached) begin
               phase_d = PhData;
-            end else if (timer_inc[TimerWidth-1:TimerLowWidth] >= cfg_i.conv_timeout) begin
+            end else if (timeout_reached) begin
               attempt_failed = 1'b1;
               failed_cause   = CauseTimeout;
             end else if (eq_now) begin
@@ -479,12 +575,16 @@ module hek_probe
     if (quiet_first_slot) begin
       timer_d = '0;
       count_d = '0;
+      slave_d = SlaveSeekQuiet;
+    end
+    if (phase_q == PhQuiet) begin
+      {measuring_d, settling_d} = slave_d;
     end
     if (phase_d != phase_q) begin
       settling_d  = 1'b0;
       measuring_d = 1'b0;
     end
-    if ((phase_d == PhConverge) && (phase_q != PhConverge)) begin
+    if ((phase_d inside {PhHold, PhConverge}) && (phase_d != phase_q)) begin
       timer_d = '0;
       count_d = '0;
     end
@@ -495,10 +595,12 @@ module hek_probe
 
   // Control pulses and the slot index
 
-  assign attempt_start_d  = slot_end && (phase_d == PhProbe) && (phase_q != PhProbe);
+  assign hold_start = slot_end && (phase_d == PhHold) && (phase_q != PhHold);
+
+  assign attempt_start_d = slot_end && (phase_d == PhProbe) && (phase_q != PhProbe);
   assign converge_start_d = slot_end && (phase_d == PhConverge) && (phase_q != PhConverge);
-  assign energy_restart_d = quiet_first_slot || settle_end;
-  assign restart_slot_d   = slot_end ? energy_restart_d : restart_slot_q;
+  assign energy_restart_d = quiet_first_slot || settle_end || hold_start;
+  assign restart_slot_d = slot_end ? energy_restart_d : restart_slot_q;
 
   always_comb begin
     slot_index_d = slot_index_q;
@@ -677,7 +779,7 @@ module hek_probe
 
   `HEK_ASSERT_KNOWN(a_outputs_known, {slot_o, ctl_o, tx_o, dac_strobe_o, dac_symbol_o,
                                       pcs_tx_req_o, status_o, events_o})
-  `HEK_ASSERT(a_phase_legal, phase_q <= PhFail)
+  `HEK_ASSERT(a_phase_legal, phase_q <= PhHold)
 
   // strobe checks, stated on the strobe train itself
   `HEK_ASSERT(a_double_strobe_flagged, strobe_seen ##1 strobe_seen |-> events_o.strobe_err)
@@ -716,6 +818,25 @@ module hek_probe
   `HEK_ASSERT(a_eq_once_per_slot,
               eq_status_i.valid && eq_pending_q |-> slot_cycle_q > SlotCycleWidth'(PairGapMax - 1))
 
+  // HOLD and the slave's QUIET
+  `HEK_ASSERT(a_hold_master_only, (phase_q == PhHold) |-> !role_q)
+  `HEK_ASSERT(a_hold_from_load, hold_start |-> phase_q == PhLoad)
+  `HEK_ASSERT(a_hold_restarts_energy, hold_start |=> ctl_o.energy_restart)
+  `HEK_ASSERT(a_hold_no_request, $past(phase_q) == PhHold |-> !pcs_tx_req_o)
+  `HEK_ASSERT(a_hold_tx_silent, dac_strobe_o && $past(phase_q) == PhHold |-> dac_symbol_o == 2'b00)
+  `HEK_ASSERT(a_hold_count_bound, (phase_q == PhHold) |-> count_q < HoldCountBound)
+  `HEK_ASSERT(a_slave_probe_from_armed,
+              slave_phase && (phase_d == PhProbe) |-> slave_q == SlaveArmed)
+  `HEK_ASSERT(a_slave_run_bound,
+              slave_phase && (slave_q == SlaveRun) |-> count_q inside {[1 : ArmBlocks - 1]})
+  `HEK_ASSERT(a_slave_armed_bound,
+              slave_phase && (slave_q == SlaveArmed) |-> count_q < ArmedCountBound)
+
+  `HEK_COVER(c_hold_to_converge, (phase_q == PhHold) && (phase_d == PhConverge))
+  `HEK_COVER(c_hold_loud_at_timeout,
+             (phase_q == PhHold) && energy_loud && timeout_reached && (count_q == '0) && slot_end)
+  `HEK_COVER(c_slave_rearmed, slave_phase && (slave_q == SlaveArmed) && (slave_d == SlaveRun))
+  `HEK_COVER(c_slave_probe, slave_phase && (phase_d == PhProbe))
   `HEK_COVER(c_spacing_in_backoff, spacing_violation && (phase_q == PhBackoff))
   `HEK_COVER(c_cmd_deadline, cmd_apply && !slot_end)
   `HEK_COVER(c_strobe_loss, strobe_lost)

@@ -123,6 +123,11 @@ module hek_probe_tb;
 
   longint energy_loud_block;  // block number after the last restart that is over the threshold
   bit energy_all_loud;
+  longint energy_shift;  // slots between an energy restart and the stand-in's first block
+  bit quiet_pattern[$];  // loudness of the QUIET blocks after a restart, when not empty
+  bit quiet_pattern_rest;  // loudness of the QUIET blocks past the pattern
+  longint hold_first_loud;  // first loud block of HOLD, 0 for a silent peer
+  longint hold_quiet_block;  // a quiet block among the loud ones of HOLD
   bit ec_clip;
   longint eq_bad_index;  // CONVERGE symbol index (from m_c) that is bad
   bit eq_all_bad;
@@ -273,13 +278,29 @@ module hek_probe_tb;
   function automatic hek_energy_t energy_value(int block);
     hek_energy_t result;
     logic [15:0] limit;
-    limit = (ctl.phase == PhQuiet) ? cfg.quiet_thr : cfg.resid_thr;
+    bit loud;
+    limit = (ctl.phase == PhLoad) ? cfg.resid_thr : cfg.quiet_thr;
+    if (ctl.phase == PhHold) begin
+      loud = hold_loud(block);
+    end else if ((ctl.phase == PhQuiet) && (quiet_pattern.size() > 0)) begin
+      loud = quiet_loud(block);
+    end else begin
+      loud = energy_all_loud || (block == energy_loud_block);
+    end
     result.valid = 1'b1;
     result.value = EnergyWidth'(limit);
-    if (energy_all_loud || (block == energy_loud_block)) begin
+    if (loud) begin
       result.value = EnergyWidth'(limit) + 1;
     end
     return result;
+  endfunction
+
+  function automatic bit hold_loud(longint block);
+    return (hold_first_loud > 0) && (block >= hold_first_loud) && (block != hold_quiet_block);
+  endfunction
+
+  function automatic bit quiet_loud(longint block);
+    return (block <= quiet_pattern.size()) ? quiet_pattern[block-1] : quiet_pattern_rest;
   endfunction
 
   // Monitor: samples the cycle that ends at this edge, then drives the next one.
@@ -402,7 +423,8 @@ module hek_probe_tb;
     `CHECK(ctl.converge_start == (slot_start_now && ph == PhConverge && phase_prev != PhConverge),
            "converge_start at the first CONVERGE slot");
     if (ctl.energy_restart) begin
-      `CHECK(slot_start_now && (ph == PhQuiet || ph == PhLoad), "energy_restart in slot cycle 0");
+      `CHECK(slot_start_now && (ph inside {PhQuiet, PhLoad, PhHold}),
+             "energy_restart in slot cycle 0");
       restart_slots.push_back(tb_slot);
     end
     if (ctl.attempt_start) begin
@@ -503,7 +525,7 @@ module hek_probe_tb;
         energy_cycle = 1 + int'(energy_reports % 8);
         energy_reports++;
       end
-      if (ctl.energy_restart) energy_base = tb_slot;
+      if (ctl.energy_restart) energy_base = tb_slot + energy_shift;
     end
 
     // equalizer stand-in: symbol m reports in slot m + 2
@@ -738,6 +760,109 @@ module hek_probe_tb;
     loss_cycle = -1;
   endtask
 
+  // Reference outcomes of HOLD and the slave's QUIET, stepped block by block from the
+  // stand-in's last restart. A block that ends with pair n is decided at slot n + 2. The
+  // predictors return PhFail for a failed attempt, which the test maps to BACKOFF or FAIL.
+
+  function automatic longint timeout_slot(longint entry, longint timeout);
+    return entry + ((timeout == 0) ? 1 : timeout * TimeoutUnit);
+  endfunction
+
+  function automatic void predict_hold(longint hold, output hek_phase_e to, output longint at);
+    longint timeout;
+    longint limit;
+    longint count;
+    longint decided;
+    timeout = timeout_slot(hold, cfg.peer_timeout);
+    limit   = (cfg.peer_blocks == 0) ? 1 : cfg.peer_blocks;
+    count   = 0;
+    for (longint block = 1;; block++) begin
+      decided = energy_base + BlockPairs * block + 1;
+      if ((count == 0) && (decided > timeout)) begin
+        to = PhFail;
+        at = timeout;
+        return;
+      end
+      if (hold_loud(block)) begin
+        count++;
+        if (count >= limit) begin
+          to = PhConverge;
+          at = decided;
+          return;
+        end
+      end else if ((count > 0) || (decided == timeout)) begin
+        to = PhFail;
+        at = decided;
+        return;
+      end
+    end
+  endfunction
+
+  typedef enum int {
+    SeekQuiet,
+    SeekLoud,
+    Run,
+    Armed
+  } slave_state_e;
+
+  function automatic void predict_slave_quiet(longint quiet, output hek_phase_e to,
+                                              output longint at, output slave_state_e state);
+    longint timeout;
+    longint limit;
+    longint count;
+    longint decided;
+    bit loud;
+    timeout = timeout_slot(quiet, cfg.quiet_timeout);
+    limit   = (cfg.slave_quiet == 0) ? 1 : cfg.slave_quiet;
+    state   = SeekQuiet;
+    count   = 0;
+    for (longint block = 1;; block++) begin
+      decided = energy_base + BlockPairs * block + 1;
+      if (decided > timeout) begin
+        to = PhFail;
+        at = timeout;
+        return;
+      end
+      loud = quiet_loud(block);
+      if ((state == Armed) && !loud && (count + 1 >= limit)) begin
+        to = PhProbe;
+        at = decided;
+        return;
+      end
+      if (decided == timeout) begin
+        to = PhFail;
+        at = decided;
+        return;
+      end
+      case (state)
+        SeekQuiet: if (!loud) state = SeekLoud;
+        SeekLoud:
+        if (loud) begin
+          state = Run;
+          count = 1;
+        end
+        Run:
+        if (!loud) begin
+          state = SeekLoud;
+        end else begin
+          count++;
+          if (count == ArmBlocks) begin
+            state = Armed;
+            count = 0;
+          end
+        end
+        Armed:
+        if (!loud) begin
+          count++;
+        end else if (count > 0) begin
+          state = Run;
+          count = 1;
+        end
+        default:   ;
+      endcase
+    end
+  endfunction
+
   // Attempt building blocks
 
   task automatic quiet_to_probe(longint quiet_slot, output longint probe_slot);
@@ -770,13 +895,40 @@ module hek_probe_tb;
     return probe_slot + CheckBase + latency_sampled + (longint'(1) << cfg.settle_exp);
   endfunction
 
-  task automatic load_to_converge(longint probe_slot, output longint converge);
+  // a master goes on to HOLD, a slave to CONVERGE
+  task automatic load_to_check_end(longint probe_slot, output longint next_slot);
     longint restart;
-    restart  = restart_slot_of(probe_slot);
-    converge = restart + BlockPairs * ResidBlocks + 1;
-    expect_change(PhConverge, converge, "LOAD to CONVERGE");
-    `CHECK(restart_slots.size() > 0 && restart_slots[$] == restart, $sformatf(
-           "residual check restart at slot %0d, expected %0d", restart_slots[$], restart));
+    hek_phase_e to;
+    int last;
+    restart = restart_slot_of(probe_slot);
+    next_slot = restart + BlockPairs * ResidBlocks + 1;
+    to = role_sampled ? PhConverge : PhHold;
+    expect_change(to, next_slot, {"LOAD to ", to.name()});
+    last = restart_slots.size() - 1;
+    if (!role_sampled) begin
+      `CHECK(last >= 1 && restart_slots[last] == next_slot, $sformatf(
+             "energy restart at slot %0d, expected the first HOLD slot %0d",
+             restart_slots[last],
+             next_slot
+             ));
+      last--;
+    end
+    `CHECK(last >= 0 && restart_slots[last] == restart, $sformatf(
+           "residual check restart at slot %0d, expected %0d", restart_slots[last], restart));
+  endtask
+
+  task automatic hold_to_converge(longint hold, output longint converge);
+    hek_phase_e to;
+    predict_hold(hold, to, converge);
+    `CHECK(to == PhConverge, "the HOLD settings of the test reach CONVERGE");
+    expect_change(PhConverge, converge, "HOLD to CONVERGE");
+  endtask
+
+  task automatic load_to_converge(longint probe_slot, output longint converge);
+    longint next_slot;
+    load_to_check_end(probe_slot, next_slot);
+    converge = next_slot;
+    if (!role_sampled) hold_to_converge(next_slot, converge);
   endtask
 
   task automatic converge_to_data(longint converge, output longint data);
@@ -804,8 +956,16 @@ module hek_probe_tb;
     cfg.conv_latency = 3'd3;
     cfg.pn_seed = 15'h0000;
     cmd = '0;
+    cfg.peer_blocks = 10'd3;
+    cfg.peer_timeout = 4'd1;
+    cfg.slave_quiet = 8'd2;
     energy_loud_block = 0;
     energy_all_loud = 1'b0;
+    energy_shift = 0;
+    quiet_pattern.delete();
+    quiet_pattern_rest = 1'b0;
+    hold_first_loud = 2;
+    hold_quiet_block = -1;
     ec_clip = 1'b0;
     eq_bad_index = -1;
     eq_all_bad = 1'b0;
@@ -1260,6 +1420,310 @@ module hek_probe_tb;
     expect_events(snap, 0, 0, 4, 1, "commands");
   endtask
 
+  // HOLD of a master: the slave's probe after two quiet blocks, a quiet block among the loud
+  // ones, no slave at all, the block decided in the timeout slot, and PEER_BLOCKS of 0
+  task automatic test_hold();
+    longint snap[8];
+    longint quiet;
+    longint probe;
+    longint hold;
+    longint converge;
+    longint data;
+    longint at;
+    hek_phase_e to;
+    cfg.retries <= 2'd3;
+    cfg.peer_blocks <= 10'd4;
+    hold_first_loud = 3;
+    snap = event_count;
+    start_to_probe(probe);
+    probe_to_load(probe);
+    load_to_check_end(probe, hold);
+    expect_status(PhHold, 3, CauseNone, "HOLD");
+    hold_to_converge(hold, converge);
+    `CHECK(converge == hold + BlockPairs * 6 + 1, "CONVERGE after the fourth loud block");
+    converge_to_data(converge, data);
+
+    // the slave stops after two loud blocks
+    hold_first_loud  = 1;
+    hold_quiet_block = 3;
+    cfg.peer_blocks <= 10'd5;
+    tick(100);
+    quiet = tb_slot + 2;
+    wait_slot_cycle(quiet - 1, 2);
+    command(1'b1, 1'b0);
+    expect_change(PhQuiet, quiet, "retrain");
+    quiet_to_probe(quiet, probe);
+    probe_to_load(probe);
+    load_to_check_end(probe, hold);
+    predict_hold(hold, to, at);
+    `CHECK(to == PhFail && at == hold + BlockPairs * 3 + 1, "reference: fail at the quiet block");
+    expect_change(PhBackoff, at, "quiet block in HOLD");
+    expect_status(PhBackoff, 2, CauseTimeout, "quiet block in HOLD");
+
+    // no slave, PEER_TIMEOUT 2
+    hold_first_loud  = 0;
+    hold_quiet_block = -1;
+    cfg.peer_timeout <= 4'd2;
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
+    quiet_to_probe(backoff_end_slot, probe);
+    probe_to_load(probe);
+    load_to_check_end(probe, hold);
+    predict_hold(hold, to, at);
+    `CHECK(to == PhFail && at == hold + 2 * TimeoutUnit, "reference: HOLD timeout");
+    expect_change(PhBackoff, at, "HOLD timeout");
+    expect_status(PhBackoff, 1, CauseTimeout, "HOLD timeout");
+
+    // The stand-in's blocks are moved by 63 slots, so block 15 is decided in the timeout
+    // slot. A loud one there wins.
+    hold_first_loud = 15;
+    cfg.peer_blocks  <= 10'd2;
+    cfg.peer_timeout <= 4'd1;
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
+    quiet_to_probe(backoff_end_slot, probe);
+    probe_to_load(probe);
+    wait_slot(restart_slot_of(probe) + 1);
+    energy_shift = 63;
+    load_to_check_end(probe, hold);
+    predict_hold(hold, to, at);
+    `CHECK(to == PhConverge && at == hold + TimeoutUnit + BlockPairs, "reference: loud wins");
+    expect_change(PhConverge, at, "loud block in the timeout slot");
+    energy_shift = 0;
+    converge_to_data(at, data);
+    expect_status(PhData, 1, CauseTimeout, "DATA keeps the cause");
+
+    // a quiet block in the timeout slot does not save the attempt
+    hold_first_loud = 16;
+    tick(100);
+    quiet = tb_slot + 2;
+    wait_slot_cycle(quiet - 1, 2);
+    command(1'b1, 1'b0);
+    expect_change(PhQuiet, quiet, "retrain");
+    quiet_to_probe(quiet, probe);
+    probe_to_load(probe);
+    wait_slot(restart_slot_of(probe) + 1);
+    energy_shift = 63;
+    load_to_check_end(probe, hold);
+    predict_hold(hold, to, at);
+    `CHECK(to == PhFail && at == hold + TimeoutUnit, "reference: timeout with a quiet block");
+    expect_change(PhBackoff, at, "quiet block in the timeout slot");
+    expect_status(PhBackoff, 2, CauseTimeout, "timeout with a quiet block");
+    energy_shift = 0;
+
+    // PEER_BLOCKS 0 acts as 1
+    hold_first_loud = 2;
+    cfg.peer_blocks <= 10'd0;
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
+    quiet_to_probe(backoff_end_slot, probe);
+    probe_to_load(probe);
+    load_to_check_end(probe, hold);
+    hold_to_converge(hold, converge);
+    `CHECK(converge == hold + BlockPairs * 2 + 1, "CONVERGE at the first loud block");
+    converge_to_data(converge, data);
+    expect_events(snap, 3, 0, 3, 0, "HOLD");
+    tick(40);
+    `CHECK(pcs_taken.size() == 0, "every PCS symbol sent once");
+  endtask
+
+  // START, STOP, strobe loss and a spacing violation in HOLD
+  task automatic test_hold_commands();
+    longint snap[8];
+    longint quiet;
+    longint probe;
+    longint hold;
+    longint fail_slot;
+    cfg.retries <= 2'd2;
+    cfg.peer_timeout <= 4'd4;
+    hold_first_loud = 0;
+    snap = event_count;
+    start_to_probe(probe);
+    probe_to_load(probe);
+    load_to_check_end(probe, hold);
+    tick(300);
+    quiet = tb_slot + 2;
+    wait_slot_cycle(quiet - 1, 3);
+    command(1'b1, 1'b0);
+    expect_change(PhQuiet, quiet, "START in HOLD");
+    expect_status(PhQuiet, 2, CauseNone, "START in HOLD");
+
+    quiet_to_probe(quiet, probe);
+    probe_to_load(probe);
+    load_to_check_end(probe, hold);
+    tick(500);
+    command(1'b0, 1'b1);
+    expect_command(PhIdle, "STOP in HOLD");
+
+    tick(50);
+    start_to_probe(probe);
+    probe_to_load(probe);
+    load_to_check_end(probe, hold);
+    tick(700);
+    stop_strobes_after(1'b0);
+    expect_strobe_loss("loss in HOLD");
+    expect_status(PhFail, 2, CauseStrobeLoss, "loss in HOLD");
+    restart_strobes();
+    tick(50);
+
+    start_to_probe(probe);
+    probe_to_load(probe);
+    load_to_check_end(probe, hold);
+    tick(900);
+    arm_spacing();
+    forced_gaps = '{3};
+    wait_spacing(fail_slot);
+    expect_change(PhBackoff, fail_slot, "early strobe in HOLD");
+    expect_status(PhBackoff, 1, CauseSpacing, "SPACING in HOLD");
+    expect_events(snap, 0, 0, 1, 1, "HOLD commands");
+  endtask
+
+  function automatic void push_blocks(bit loud, int count);
+    repeat (count) quiet_pattern.push_back(loud);
+  endfunction
+
+  // A slave's QUIET through every arc of its table, then its attempt on to DATA. START
+  // part way through restarts the table, and ROLE written during QUIET changes nothing.
+  task automatic test_slave();
+    longint snap[8];
+    longint quiet;
+    longint probe;
+    longint converge;
+    longint data;
+    longint at;
+    hek_phase_e to;
+    slave_state_e state;
+    cfg.role <= 1'b1;
+    cfg.retries <= 2'd1;
+    cfg.slave_quiet <= 8'd3;
+    cfg.quiet_timeout <= 8'd66;
+    quiet_pattern = '{1, 1, 0, 0, 1, 1, 0};
+    push_blocks(1, 512);
+    quiet_pattern.push_back(1);
+    quiet_pattern.push_back(0);
+    quiet_pattern.push_back(1);
+    push_blocks(0, 3);
+    push_blocks(1, 512);
+    quiet_pattern.push_back(1);
+    push_blocks(0, 3);
+    quiet_pattern_rest = 1'b1;
+    snap = event_count;
+
+    quiet = tb_slot + 2;
+    wait_slot_cycle(quiet - 1, 5);
+    command(1'b1, 1'b0);
+    expect_change(PhQuiet, quiet, "START");
+    wait_slot(quiet + BlockPairs * 6 + 10);
+    quiet = tb_slot + 2;
+    wait_slot_cycle(quiet - 1, 5);
+    command(1'b1, 1'b0);
+    wait_slot(quiet);
+    `CHECK(restart_slots[$] == quiet, "START in QUIET restarts the blocks");
+    cfg.role <= 1'b0;
+    predict_slave_quiet(quiet, to, at, state);
+    `CHECK(to == PhProbe && state == Armed, "reference: the pattern ends in PROBE");
+    expect_change(PhProbe, at, "slave QUIET to PROBE");
+    `CHECK(at == quiet + BlockPairs * 1041 + 1, "reference: PROBE after block 1041");
+    probe = at;
+    quiet_pattern.delete();
+    probe_to_load(probe);
+    load_to_converge(probe, converge);
+    converge_to_data(converge, data);
+    expect_events(snap, 1, 0, 0, 0, "slave");
+    tick(40);
+    `CHECK(pcs_taken.size() == 0, "every PCS symbol sent once");
+  endtask
+
+  // the QUIET timeout in each state of the slave, and PROBE winning in the timeout slot
+  task automatic test_slave_timeouts();
+    longint snap[8];
+    longint quiet;
+    longint at;
+    hek_phase_e to;
+    slave_state_e state;
+    cfg.role <= 1'b1;
+    cfg.retries <= 2'd3;
+    cfg.quiet_timeout <= 8'd1;
+    snap = event_count;
+
+    // loud from the start
+    quiet_pattern = '{1};
+    quiet_pattern_rest = 1'b1;
+    quiet = tb_slot + 2;
+    wait_slot_cycle(quiet - 1, 5);
+    command(1'b1, 1'b0);
+    expect_change(PhQuiet, quiet, "START");
+    predict_slave_quiet(quiet, to, at, state);
+    `CHECK(to == PhFail && state == SeekQuiet, "reference: timeout in SEEK_QUIET");
+    expect_change(PhBackoff, at, "BUSY in SEEK_QUIET");
+    expect_status(PhBackoff, 2, CauseBusy, "BUSY in SEEK_QUIET");
+
+    // quiet throughout
+    quiet_pattern = '{0};
+    quiet_pattern_rest = 1'b0;
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
+    predict_slave_quiet(backoff_end_slot, to, at, state);
+    `CHECK(to == PhFail && state == SeekLoud, "reference: timeout in SEEK_LOUD");
+    expect_change(PhBackoff, at, "BUSY in SEEK_LOUD");
+    expect_status(PhBackoff, 1, CauseBusy, "BUSY in SEEK_LOUD");
+
+    // a run too short for the timeout
+    quiet_pattern_rest = 1'b1;
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
+    predict_slave_quiet(backoff_end_slot, to, at, state);
+    `CHECK(to == PhFail && state == Run, "reference: timeout in RUN");
+    expect_change(PhBackoff, at, "BUSY in RUN");
+    expect_status(PhBackoff, 0, CauseBusy, "BUSY in RUN");
+
+    // Armed, with the blocks moved by 63 slots so that the 30th quiet block is decided in
+    // the timeout slot. One short of SLAVE_QUIET it fails, at SLAVE_QUIET it wins.
+    push_blocks(1, 512);
+    quiet_pattern_rest = 1'b0;
+    cfg.slave_quiet   <= 8'd31;
+    cfg.quiet_timeout <= 8'd34;
+    energy_shift = 63;
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
+    energy_shift = 0;
+    predict_slave_quiet(backoff_end_slot, to, at, state);
+    `CHECK(to == PhFail && state == Armed && at == backoff_end_slot + 34 * TimeoutUnit,
+           "reference: timeout in ARMED");
+    expect_change(PhFail, at, "BUSY in ARMED");
+    expect_status(PhFail, 0, CauseBusy, "BUSY in ARMED");
+
+    cfg.slave_quiet <= 8'd30;
+    quiet = tb_slot + 2;
+    wait_slot_cycle(quiet - 1, 5);
+    energy_shift = 63;
+    command(1'b1, 1'b0);
+    expect_change(PhQuiet, quiet, "START from FAIL");
+    energy_shift = 0;
+    predict_slave_quiet(quiet, to, at, state);
+    `CHECK(to == PhProbe && at == quiet + 34 * TimeoutUnit, "reference: PROBE in the timeout slot");
+    expect_change(PhProbe, at, "PROBE wins over the timeout");
+
+    // A line already loud at entry never arms, however long it stays loud.
+    quiet_pattern.delete();
+    push_blocks(1, 520);
+    quiet_pattern_rest = 1'b0;
+    quiet = tb_slot + 2;
+    wait_slot_cycle(quiet - 1, 5);
+    command(1'b1, 1'b0);
+    expect_change(PhQuiet, quiet, "START from PROBE");
+    predict_slave_quiet(quiet, to, at, state);
+    `CHECK(to == PhFail && state == SeekLoud, "reference: no arming on a loud start");
+    expect_change(PhBackoff, at, "BUSY after a loud start");
+
+    // two runs of 300 with a quiet block between them do not arm either
+    quiet_pattern = '{0};
+    push_blocks(1, 300);
+    quiet_pattern.push_back(0);
+    push_blocks(1, 300);
+    cfg.quiet_timeout <= 8'd40;
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
+    predict_slave_quiet(backoff_end_slot, to, at, state);
+    `CHECK(to == PhFail && state == SeekLoud, "reference: no arming on broken runs");
+    expect_change(PhBackoff, at, "BUSY after broken runs");
+    expect_status(PhBackoff, 1, CauseBusy, "BUSY after broken runs");
+    expect_events(snap, 0, 0, 6, 1, "slave timeouts");
+  endtask
+
   // reset in mid-traffic in CORRELATE and in DATA, with a command in the first cycle after
   task automatic test_reset();
     longint probe;
@@ -1333,7 +1797,11 @@ module hek_probe_tb;
           "failures",
           "spacing_late",
           "loss_late",
-          "reset"
+          "reset",
+          "hold",
+          "hold_commands",
+          "slave",
+          "slave_timeouts"
       };
     end else begin
       list.push_back(name);
@@ -1358,6 +1826,10 @@ module hek_probe_tb;
         "loss_late": test_loss_late();
         "commands": test_commands();
         "reset": test_reset();
+        "hold": test_hold();
+        "hold_commands": test_hold_commands();
+        "slave": test_slave();
+        "slave_timeouts": test_slave_timeouts();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     end
