@@ -1524,13 +1524,15 @@ module hek_probe_tb;
     `CHECK(pcs_taken.size() == 0, "every PCS symbol sent once");
   endtask
 
-  // START, STOP, strobe loss and a spacing violation in HOLD
+  // START, STOP, strobe loss and a spacing violation in HOLD, and a PEER_TIMEOUT of 0
   task automatic test_hold_commands();
     longint snap[8];
     longint quiet;
     longint probe;
     longint hold;
     longint fail_slot;
+    longint at;
+    hek_phase_e to;
     cfg.retries <= 2'd2;
     cfg.peer_timeout <= 4'd4;
     hold_first_loud = 0;
@@ -1572,7 +1574,18 @@ module hek_probe_tb;
     wait_spacing(fail_slot);
     expect_change(PhBackoff, fail_slot, "early strobe in HOLD");
     expect_status(PhBackoff, 1, CauseSpacing, "SPACING in HOLD");
-    expect_events(snap, 0, 0, 1, 1, "HOLD commands");
+
+    // PEER_TIMEOUT 0 fails at the first slot start after entry
+    cfg.peer_timeout <= 4'd0;
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
+    quiet_to_probe(backoff_end_slot, probe);
+    probe_to_load(probe);
+    load_to_check_end(probe, hold);
+    predict_hold(hold, to, at);
+    `CHECK(to == PhFail && at == hold + 1, "reference: PEER_TIMEOUT 0");
+    expect_change(PhBackoff, at, "PEER_TIMEOUT 0");
+    expect_status(PhBackoff, 0, CauseTimeout, "PEER_TIMEOUT 0");
+    expect_events(snap, 0, 0, 2, 1, "HOLD commands");
   endtask
 
   function automatic void push_blocks(bit loud, int count);
@@ -1702,6 +1715,7 @@ module hek_probe_tb;
     quiet_pattern.delete();
     push_blocks(1, 520);
     quiet_pattern_rest = 1'b0;
+    cfg.slave_quiet <= 8'd2;
     quiet = tb_slot + 2;
     wait_slot_cycle(quiet - 1, 5);
     command(1'b1, 1'b0);
