@@ -160,6 +160,7 @@ module hek_probe
   logic hold_start;
   logic settle_end;
   logic attempt_failed;
+  logic retry_kept;
   hek_cause_e failed_cause;
   logic hold_reached;
   logic backoff_done;
@@ -276,8 +277,8 @@ module hek_probe
 
   // Block and symbol results
 
-  assign energy_limit = (phase_q == PhLoad) ? EnergyWidth'(cfg_i.resid_thr)
-                                            : EnergyWidth'(cfg_i.quiet_thr);
+  assign energy_limit = (phase_q == PhQuiet) ? EnergyWidth'(cfg_i.quiet_thr)
+                                             : EnergyWidth'(cfg_i.resid_thr);
 
   // The block that closed just before a restart still reports in the restart slot.
   assign energy_now = (energy_i.valid && !restart_slot_q) || energy_pending_q;
@@ -385,6 +386,7 @@ module hek_probe
     quiet_first_slot = 1'b0;
     settle_end = 1'b0;
     attempt_failed = 1'b0;
+    retry_kept = 1'b0;
     failed_cause = CauseNone;
     events_d = '0;
 
@@ -427,7 +429,7 @@ module hek_probe
               quiet_first_slot = 1'b1;
             end else if (quiet_done) begin
               phase_d = PhProbe;
-            end else if (timeout_reached) begin
+            end else if (timeout_reached && !(role_q && (slave_q == SlaveSeekLoud))) begin
               attempt_failed = 1'b1;
               failed_cause   = CauseBusy;
             end else if (energy_now && !role_q) begin
@@ -443,6 +445,7 @@ module hek_probe
                   if (energy_over_now) begin
                     slave_d = SlaveRun;
                     count_d = CountWidth'(1);
+                    timer_d = '0;
                   end
                 end
                 SlaveRun: begin
@@ -461,6 +464,7 @@ module hek_probe
                   end else if (count_q != '0) begin
                     slave_d = SlaveRun;
                     count_d = CountWidth'(1);
+                    timer_d = '0;
                   end
                 end
                 default: begin
@@ -508,7 +512,8 @@ module hek_probe
             end
           end
           // The timeout only runs until the first loud block, and from then on a quiet
-          // block ends the attempt.
+          // block ends the attempt. The timeout keeps the retry, so a master goes on
+          // probing until its slave comes.
           PhHold: begin
             if (energy_loud) begin
               if (count_reached) begin
@@ -518,6 +523,7 @@ module hek_probe
               end
             end else if ((count_q != '0) ? energy_now : timeout_reached) begin
               attempt_failed = 1'b1;
+              retry_kept     = count_q == '0;
               failed_cause   = CauseTimeout;
             end
           end
@@ -555,11 +561,11 @@ module hek_probe
     if (attempt_failed) begin
       cause_d = failed_cause;
       events_d.attempt_failed = 1'b1;
-      if (retries_q != '0) begin
-        retries_d = retries_q - 1'b1;
+      if (retry_kept || (retries_q != '0)) begin
+        retries_d = retry_kept ? retries_q : retries_q - 1'b1;
         phase_d   = PhBackoff;
         timer_d   = '0;
-        count_d   = CountWidth'(backoff_draw);
+        count_d   = role_q ? '0 : CountWidth'(backoff_draw);
       end else begin
         phase_d = PhFail;
         events_d.failed = 1'b1;
@@ -809,6 +815,7 @@ module hek_probe
   `HEK_ASSERT(a_slot_cycle_saturates, &slot_cycle_q && !slot_end |=> &slot_cycle_q)
   `HEK_ASSERT(a_timer_no_wrap, &timer_q && (timer_d != '0) |=> &timer_q)
   `HEK_ASSERT(a_count_no_wrap, &count_q && (count_d != '0) && !attempt_failed |=> &count_q)
+  `HEK_ASSERT(a_slave_backoff_one_slot, (phase_q == PhBackoff) && role_q |-> count_q == '0)
   `HEK_ASSERT(a_backoff_draw_fits, (phase_q == PhBackoff) |-> count_q < (1 << BackoffDrawWidth))
 
   // input contracts: one block result and one symbol result per slot. A slot that runs
@@ -829,6 +836,8 @@ module hek_probe
               slave_phase && (phase_d == PhProbe) |-> slave_q == SlaveArmed)
   `HEK_ASSERT(a_slave_run_bound,
               slave_phase && (slave_q == SlaveRun) |-> count_q inside {[1 : ArmBlocks - 1]})
+  `HEK_ASSERT(a_seek_loud_waits,
+              slave_phase && (slave_q == SlaveSeekLoud) |-> failed_cause != CauseBusy)
   `HEK_ASSERT(a_slave_armed_bound,
               slave_phase && (slave_q == SlaveArmed) |-> count_q < ArmedCountBound)
 

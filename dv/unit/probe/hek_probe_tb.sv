@@ -279,7 +279,7 @@ module hek_probe_tb;
     hek_energy_t result;
     logic [15:0] limit;
     bit loud;
-    limit = (ctl.phase == PhLoad) ? cfg.resid_thr : cfg.quiet_thr;
+    limit = (ctl.phase == PhQuiet) ? cfg.quiet_thr : cfg.resid_thr;
     if (ctl.phase == PhHold) begin
       loud = hold_loud(block);
     end else if ((ctl.phase == PhQuiet) && (quiet_pattern.size() > 0)) begin
@@ -498,11 +498,12 @@ module hek_probe_tb;
     launch_slot = tb_slot;
     dac_symbol_prev = dac_symbol;
 
-    // backoff LFSR reference
+    // backoff LFSR reference, a slave's BACKOFF lasts one slot
     if ((ph == PhBackoff) && (phase_prev != PhBackoff)) begin
       backoff_end_slot = tb_slot
           + longint'(backoff_prev_cycle & ((1 << cfg_prev.backoff_width) - 1))
           * longint'(cfg_prev.backoff_unit) + 1;
+      if (role_sampled) backoff_end_slot = tb_slot + 1;
     end
     backoff_prev_cycle = tb_backoff;
     if (cmd.seed_load) begin
@@ -805,22 +806,31 @@ module hek_probe_tb;
     Armed
   } slave_state_e;
 
-  function automatic void predict_slave_quiet(longint quiet, output hek_phase_e to,
+  // The timer restarts when RUN is entered and the timeout is off in SEEK_LOUD. With no
+  // change by slot "horizon" the result is PhQuiet.
+  function automatic void predict_slave_quiet(longint quiet, longint horizon, output hek_phase_e to,
                                               output longint at, output slave_state_e state);
+    longint timer_start;
     longint timeout;
     longint limit;
     longint count;
     longint decided;
     bit loud;
-    timeout = timeout_slot(quiet, cfg.quiet_timeout);
-    limit   = (cfg.slave_quiet == 0) ? 1 : cfg.slave_quiet;
-    state   = SeekQuiet;
-    count   = 0;
+    timer_start = quiet;
+    limit = (cfg.slave_quiet == 0) ? 1 : cfg.slave_quiet;
+    state = SeekQuiet;
+    count = 0;
     for (longint block = 1;; block++) begin
       decided = energy_base + BlockPairs * block + 1;
-      if (decided > timeout) begin
+      timeout = timeout_slot(timer_start, cfg.quiet_timeout);
+      if ((state != SeekLoud) && (timeout < decided) && (timeout <= horizon)) begin
         to = PhFail;
         at = timeout;
+        return;
+      end
+      if (decided > horizon) begin
+        to = PhQuiet;
+        at = horizon;
         return;
       end
       loud = quiet_loud(block);
@@ -829,7 +839,7 @@ module hek_probe_tb;
         at = decided;
         return;
       end
-      if (decided == timeout) begin
+      if ((state != SeekLoud) && (decided == timeout)) begin
         to = PhFail;
         at = decided;
         return;
@@ -840,6 +850,7 @@ module hek_probe_tb;
         if (loud) begin
           state = Run;
           count = 1;
+          timer_start = decided;
         end
         Run:
         if (!loud) begin
@@ -857,6 +868,7 @@ module hek_probe_tb;
         end else if (count > 0) begin
           state = Run;
           count = 1;
+          timer_start = decided;
         end
         default:   ;
       endcase
@@ -1471,7 +1483,7 @@ module hek_probe_tb;
     predict_hold(hold, to, at);
     `CHECK(to == PhFail && at == hold + 2 * TimeoutUnit, "reference: HOLD timeout");
     expect_change(PhBackoff, at, "HOLD timeout");
-    expect_status(PhBackoff, 1, CauseTimeout, "HOLD timeout");
+    expect_status(PhBackoff, 2, CauseTimeout, "HOLD timeout keeps the retry");
 
     // The stand-in's blocks are moved by 63 slots, so block 15 is decided in the timeout
     // slot. A loud one there wins.
@@ -1489,7 +1501,7 @@ module hek_probe_tb;
     expect_change(PhConverge, at, "loud block in the timeout slot");
     energy_shift = 0;
     converge_to_data(at, data);
-    expect_status(PhData, 1, CauseTimeout, "DATA keeps the cause");
+    expect_status(PhData, 2, CauseTimeout, "DATA keeps the cause");
 
     // a quiet block in the timeout slot does not save the attempt
     hold_first_loud = 16;
@@ -1506,7 +1518,7 @@ module hek_probe_tb;
     predict_hold(hold, to, at);
     `CHECK(to == PhFail && at == hold + TimeoutUnit, "reference: timeout with a quiet block");
     expect_change(PhBackoff, at, "quiet block in the timeout slot");
-    expect_status(PhBackoff, 2, CauseTimeout, "timeout with a quiet block");
+    expect_status(PhBackoff, 3, CauseTimeout, "timeout with a quiet block");
     energy_shift = 0;
 
     // PEER_BLOCKS 0 acts as 1
@@ -1565,6 +1577,7 @@ module hek_probe_tb;
     restart_strobes();
     tick(50);
 
+    cfg.retries <= 2'd1;
     start_to_probe(probe);
     probe_to_load(probe);
     load_to_check_end(probe, hold);
@@ -1573,9 +1586,10 @@ module hek_probe_tb;
     forced_gaps = '{3};
     wait_spacing(fail_slot);
     expect_change(PhBackoff, fail_slot, "early strobe in HOLD");
-    expect_status(PhBackoff, 1, CauseSpacing, "SPACING in HOLD");
+    expect_status(PhBackoff, 0, CauseSpacing, "SPACING in HOLD");
 
-    // PEER_TIMEOUT 0 fails at the first slot start after entry
+    // PEER_TIMEOUT 0 fails at the first slot start after entry, and goes to BACKOFF
+    // without retries left
     cfg.peer_timeout <= 4'd0;
     expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
     quiet_to_probe(backoff_end_slot, probe);
@@ -1586,6 +1600,7 @@ module hek_probe_tb;
     expect_change(PhBackoff, at, "PEER_TIMEOUT 0");
     expect_status(PhBackoff, 0, CauseTimeout, "PEER_TIMEOUT 0");
     expect_events(snap, 0, 0, 2, 1, "HOLD commands");
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
   endtask
 
   function automatic void push_blocks(bit loud, int count);
@@ -1630,7 +1645,7 @@ module hek_probe_tb;
     wait_slot(quiet);
     `CHECK(restart_slots[$] == quiet, "START in QUIET restarts the blocks");
     cfg.role <= 1'b0;
-    predict_slave_quiet(quiet, to, at, state);
+    predict_slave_quiet(quiet, quiet + 70_000, to, at, state);
     `CHECK(to == PhProbe && state == Armed, "reference: the pattern ends in PROBE");
     expect_change(PhProbe, at, "slave QUIET to PROBE");
     `CHECK(at == quiet + BlockPairs * 1041 + 1, "reference: PROBE after block 1041");
@@ -1644,7 +1659,8 @@ module hek_probe_tb;
     `CHECK(pcs_taken.size() == 0, "every PCS symbol sent once");
   endtask
 
-  // the QUIET timeout in each state of the slave, and PROBE winning in the timeout slot
+  // The slave's QUIET timeout in SEEK_QUIET, RUN and ARMED, none in SEEK_LOUD, the timer
+  // restart at RUN entry, PROBE winning in the timeout slot, and lines that must not arm
   task automatic test_slave_timeouts();
     longint snap[8];
     longint quiet;
@@ -1663,52 +1679,46 @@ module hek_probe_tb;
     wait_slot_cycle(quiet - 1, 5);
     command(1'b1, 1'b0);
     expect_change(PhQuiet, quiet, "START");
-    predict_slave_quiet(quiet, to, at, state);
-    `CHECK(to == PhFail && state == SeekQuiet, "reference: timeout in SEEK_QUIET");
+    predict_slave_quiet(quiet, quiet + 2 * TimeoutUnit, to, at, state);
+    `CHECK(to == PhFail && state == SeekQuiet && at == quiet + TimeoutUnit,
+           "reference: timeout in SEEK_QUIET");
     expect_change(PhBackoff, at, "BUSY in SEEK_QUIET");
     expect_status(PhBackoff, 2, CauseBusy, "BUSY in SEEK_QUIET");
 
-    // quiet throughout
-    quiet_pattern = '{0};
-    quiet_pattern_rest = 1'b0;
-    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
-    predict_slave_quiet(backoff_end_slot, to, at, state);
-    `CHECK(to == PhFail && state == SeekLoud, "reference: timeout in SEEK_LOUD");
-    expect_change(PhBackoff, at, "BUSY in SEEK_LOUD");
-    expect_status(PhBackoff, 1, CauseBusy, "BUSY in SEEK_LOUD");
-
-    // a run too short for the timeout
+    // Quiet for three timeouts, then loud for good. The run ends at the timeout counted
+    // from its first block.
+    quiet_pattern.delete();
+    push_blocks(0, 53);
     quiet_pattern_rest = 1'b1;
-    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
-    predict_slave_quiet(backoff_end_slot, to, at, state);
-    `CHECK(to == PhFail && state == Run, "reference: timeout in RUN");
+    expect_change(PhQuiet, backoff_end_slot, "a slave's BACKOFF of one slot");
+    quiet = backoff_end_slot;
+    predict_slave_quiet(quiet, quiet + 8 * TimeoutUnit, to, at, state);
+    `CHECK(to == PhFail && state == Run && at == quiet + BlockPairs * 54 + 1 + TimeoutUnit,
+           "reference: timeout in RUN");
     expect_change(PhBackoff, at, "BUSY in RUN");
-    expect_status(PhBackoff, 0, CauseBusy, "BUSY in RUN");
+    expect_status(PhBackoff, 1, CauseBusy, "BUSY in RUN");
 
-    // Armed, with the blocks moved by 63 slots so that the 30th quiet block is decided in
-    // the timeout slot. One short of SLAVE_QUIET it fails, at SLAVE_QUIET it wins.
+    // armed, then one quiet block short of SLAVE_QUIET in the timeout slot
+    quiet_pattern = '{0};
     push_blocks(1, 512);
     quiet_pattern_rest = 1'b0;
-    cfg.slave_quiet   <= 8'd31;
+    cfg.slave_quiet   <= 8'd34;
     cfg.quiet_timeout <= 8'd34;
-    energy_shift = 63;
     expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
-    energy_shift = 0;
-    predict_slave_quiet(backoff_end_slot, to, at, state);
-    `CHECK(to == PhFail && state == Armed && at == backoff_end_slot + 34 * TimeoutUnit,
+    quiet = backoff_end_slot;
+    predict_slave_quiet(quiet, quiet + 40 * TimeoutUnit, to, at, state);
+    `CHECK(to == PhFail && state == Armed && at == quiet + BlockPairs * 2 + 1 + 34 * TimeoutUnit,
            "reference: timeout in ARMED");
-    expect_change(PhFail, at, "BUSY in ARMED");
-    expect_status(PhFail, 0, CauseBusy, "BUSY in ARMED");
+    expect_change(PhBackoff, at, "BUSY in ARMED");
+    expect_status(PhBackoff, 0, CauseBusy, "BUSY in ARMED");
 
-    cfg.slave_quiet <= 8'd30;
-    quiet = tb_slot + 2;
-    wait_slot_cycle(quiet - 1, 5);
-    energy_shift = 63;
-    command(1'b1, 1'b0);
-    expect_change(PhQuiet, quiet, "START from FAIL");
-    energy_shift = 0;
-    predict_slave_quiet(quiet, to, at, state);
-    `CHECK(to == PhProbe && at == quiet + 34 * TimeoutUnit, "reference: PROBE in the timeout slot");
+    // the same with SLAVE_QUIET met in the timeout slot
+    cfg.slave_quiet <= 8'd33;
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
+    quiet = backoff_end_slot;
+    predict_slave_quiet(quiet, quiet + 40 * TimeoutUnit, to, at, state);
+    `CHECK(to == PhProbe && at == quiet + BlockPairs * 2 + 1 + 34 * TimeoutUnit,
+           "reference: PROBE in the timeout slot");
     expect_change(PhProbe, at, "PROBE wins over the timeout");
 
     // A line already loud at entry never arms, however long it stays loud.
@@ -1720,22 +1730,26 @@ module hek_probe_tb;
     wait_slot_cycle(quiet - 1, 5);
     command(1'b1, 1'b0);
     expect_change(PhQuiet, quiet, "START from PROBE");
-    predict_slave_quiet(quiet, to, at, state);
-    `CHECK(to == PhFail && state == SeekLoud, "reference: no arming on a loud start");
-    expect_change(PhBackoff, at, "BUSY after a loud start");
+    predict_slave_quiet(quiet, quiet + 36 * TimeoutUnit, to, at, state);
+    `CHECK(to == PhQuiet && state == SeekLoud, "reference: no arming on a loud start");
+    while (tb_slot < at) expect_steady(100, "waiting in SEEK_LOUD after a loud start");
 
-    // two runs of 300 with a quiet block between them do not arm either
+    // Two runs of 300 with a quiet block between them do not arm either. The second run
+    // outlasts a timeout counted from the first.
     quiet_pattern = '{0};
     push_blocks(1, 300);
     quiet_pattern.push_back(0);
     push_blocks(1, 300);
-    cfg.quiet_timeout <= 8'd40;
-    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
-    predict_slave_quiet(backoff_end_slot, to, at, state);
-    `CHECK(to == PhFail && state == SeekLoud, "reference: no arming on broken runs");
-    expect_change(PhBackoff, at, "BUSY after broken runs");
-    expect_status(PhBackoff, 1, CauseBusy, "BUSY after broken runs");
-    expect_events(snap, 0, 0, 6, 1, "slave timeouts");
+    cfg.quiet_timeout <= 8'd19;
+    quiet = tb_slot + 2;
+    wait_slot_cycle(quiet - 1, 5);
+    command(1'b1, 1'b0);
+    wait_slot(quiet);
+    `CHECK(restart_slots[$] == quiet, "START in QUIET restarts the blocks");
+    predict_slave_quiet(quiet, quiet + BlockPairs * 640, to, at, state);
+    `CHECK(to == PhQuiet && state == SeekLoud, "reference: no arming on broken runs");
+    while (tb_slot < at) expect_steady(100, "waiting in SEEK_LOUD after broken runs");
+    expect_events(snap, 0, 0, 3, 0, "slave timeouts");
   endtask
 
   // reset in mid-traffic in CORRELATE and in DATA, with a command in the first cycle after

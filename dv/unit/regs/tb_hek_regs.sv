@@ -61,7 +61,7 @@ module tb_hek_regs;
     define_reg(23, "HEK_COEF_SEL", 8'h5C, AccessRw, 32'h0000_03FF, 32'h0000_0000);
     define_reg(24, "HEK_COEF_DATA", 8'h60, AccessRo, 32'h800F_FFFF, NoReset);
     define_reg(25, "HEK_DC_CFG", 8'h64, AccessRw, 32'h0000_000F, 32'h0000_000E);
-    define_reg(26, "HEK_PEER", 8'h68, AccessRw, 32'h00FF_F3FF, 32'h0020_4230);
+    define_reg(26, "HEK_PEER", 8'h68, AccessRw, 32'h00FF_F3FF, 32'h0020_4224);
   endtask
 
   // START and STOP of HEK_TRAIN and all of HEK_STEP are write-only and read 0
