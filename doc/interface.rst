@@ -371,6 +371,17 @@ w = (h + u) mod 8:
 A 10-cycle slot updates 48 coefficients and four such slots refresh all 192. The
 updates of a slot happen after its pass, so est[s] uses the words before them.
 
+Cut slots
+~~~~~~~~~
+
+A slot shorter than 9 cycles, whose phase-1 strobe comes before slot cycle 8, is
+cut. This is always a spacing violation, so the phase ends at the next slot start.
+The pass of a cut slot stops with the slot and delivers no estimate. est is then
+zero for both samples of its pair, even in a filter slot, and the slot has no
+update cycles. A cut correlation, sum or load pass leaves the bank words undefined
+until the first correlation pass of the next attempt. A cut TDR slot ends the scan
+without a result, so ``TDR_DONE`` is not set and ``HEK_TDR`` keeps its value.
+
 Gears
 ~~~~~
 
