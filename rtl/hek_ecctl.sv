@@ -120,9 +120,10 @@ module hek_ecctl
   // LMS error and gear
   logic signed [ResidWidth-1:0] resid_q[2];
   logic check_q;
+  logic hold_q;
+  logic frozen;
   logic [GearAgeWidth-1:0] age_q;
-  logic [GearAgeWidth-1:0] gear_end0;
-  logic [GearAgeWidth-1:0] gear_end1;
+  logic age_counting_q;
   logic [4:0] gear_shift_now;
   logic signed [ErrorWidth-1:0] error_wide;
   logic signed [ErrorWidth-1:0] error_shifted;
@@ -160,7 +161,7 @@ module hek_ecctl
   assign attempt_slot = AttemptWidth'(ctl_i.slot_index) - AttemptWidth'(ctl_i.conv_latency);
   assign attempt_valid = ctl_i.slot_index >= SlotIndexWidth'(ctl_i.conv_latency);
   assign startup_phase = ctl_i.phase inside {PhCorrelate, PhLoad};
-  assign filter_phase = ctl_i.phase inside {PhLoad, PhConverge, PhData};
+  assign filter_phase = ctl_i.phase inside {PhLoad, PhHold, PhConverge, PhData};
   assign window_first = attempt_slot == AttemptWidth'(CorrFirstSlot);
   assign tdr_lane = LaneIndexWidth'(attempt_slot - AttemptWidth'(TdrFirstSlot));
 
@@ -209,9 +210,10 @@ module hek_ecctl
     end
   end
 
-  // LMS slot: this slot and the one before filter. EC_FREEZE keeps the update cycles
-  // as plain rotations, so readback still finds every word at the head.
+  // LMS slot: this slot and the one before filter. EC_FREEZE, a HOLD slot and an error from
+  // a HOLD pair keep the update cycles as plain rotations, so h advances as usual.
   assign lms_slot = filter_q && prev_filter_q;
+  assign frozen = cfg_i.ec_freeze || ctl_i.phase == PhHold || hold_q;
   assign update = lms_slot && !slot_i.slot_start
       && (slot_i.slot_cycle == 4'(PassCycles) || slot_i.slot_cycle == 4'(PassCycles + 1));
 
@@ -365,32 +367,32 @@ module hek_ecctl
     if (resid_i.valid) begin
       resid_q[resid_i.phase] <= resid_i.value;
       check_q <= resid_i.pair_phase == PhLoad;
+      hold_q  <= resid_i.pair_phase == PhHold;
     end
   end
 
-  // age of this slot's pair from the first CONVERGE slot, so the previous pair is age_q - 1
+  // Age of the previous slot's pair, whose residual drives the update. It stays 0 for the
+  // first two slots of CONVERGE, because the first one updates from a LOAD or HOLD pair.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '0;
+      age_counting_q <= 1'b0;
     end else if (ctl_i.converge_start) begin
       age_q <= '0;
-    end else if (slot_i.slot_start && age_q != '1) begin
-      age_q <= age_q + 1'b1;
+      age_counting_q <= 1'b0;
+    end else if (slot_i.slot_start) begin
+      age_counting_q <= 1'b1;
+      if (age_counting_q && age_q != '1) begin
+        age_q <= age_q + 1'b1;
+      end
     end
   end
-
-  assign gear_end0 = GearAgeWidth'(1'b1) << cfg_i.ec_gears.g0.dur;
-  assign gear_end1 = gear_end0 + (GearAgeWidth'(1'b1) << cfg_i.ec_gears.g1.dur);
 
   always_comb begin
     if (check_q) begin
       gear_shift_now = {1'b0, cfg_i.check_shift};
-    end else if (age_q <= gear_end0) begin
-      gear_shift_now = {1'b0, cfg_i.ec_gears.g0.shift} + GearShiftOffset;
-    end else if (age_q <= gear_end1) begin
-      gear_shift_now = {1'b0, cfg_i.ec_gears.g1.shift} + GearShiftOffset;
     end else begin
-      gear_shift_now = {1'b0, cfg_i.ec_gears.g2.shift} + GearShiftOffset;
+      gear_shift_now = {1'b0, gear_shift(cfg_i.ec_gears, age_q)} + GearShiftOffset;
     end
   end
 
@@ -483,7 +485,7 @@ module hek_ecctl
     end else if (in_pass && plan == PassLoad) begin
       lane_cmd_o.alu_op  = AluLoad;
       lane_cmd_o.operand = WordWidth'(load_q[word_phase]);
-    end else if (update && !cfg_i.ec_freeze) begin
+    end else if (update && !frozen) begin
       lane_cmd_o.alu_op = AluAdd;
     end
     if (in_pass && plan inside {PassFilter, PassSum}) begin
@@ -518,6 +520,7 @@ module hek_ecctl
   `HEK_ASSERT(a_error_no_wrap, update |-> (error[WordWidth-1] == error_shifted[ErrorWidth-1]))
   `HEK_ASSERT(a_age_no_wrap,
               age_q == '1 && slot_i.slot_start && !ctl_i.converge_start |=> age_q == '1)
+  `HEK_ASSERT(a_hold_frozen, update && ctl_i.phase == PhHold |-> lane_cmd_o.alu_op == AluHold)
   `HEK_ASSERT(a_head_zero_before_filter, pass_cycle0 && plan != PassFilter |-> head_q == '0)
   `HEK_ASSERT(a_resid_not_in_update,
               update && slot_i.slot_cycle == 4'(PassCycles) |-> !resid_i.valid)

@@ -64,6 +64,7 @@ module tb_ec;
   int seed;
   int latency;
   int window;
+  int hold_slots;
   int dc_offset;
   bit debug;
   int reset_cycles;
@@ -169,7 +170,8 @@ module tb_ec;
     attempt = slot_index[slot_number] - latency;
     phase   = slot_phase[slot_number];
     if (attempt < 0) return PlanNone;
-    if ((phase == PhLoad || phase == PhConverge || phase == PhData) && attempt >= 32891) begin
+    if ((phase == PhLoad || phase == PhHold || phase == PhConverge || phase == PhData)
+        && attempt >= 32891) begin
       return PlanFilter;
     end
     if (phase != PhCorrelate && phase != PhLoad) return PlanNone;
@@ -292,7 +294,8 @@ module tb_ec;
     endcase
 
     // LMS update cycles
-    // a frozen slot still rotates in its update cycles, with the words held
+    // A frozen slot still rotates in its update cycles, with the words held. HOLD slots and
+    // the slot after the last of them are frozen too.
     if (plan == PlanFilter && plan_of(s - 1) == PlanFilter) begin
       updates = slot_len[s] - 8;
       if (updates > 2) updates = 2;
@@ -306,7 +309,7 @@ module tb_ec;
         for (int lane = 0; lane < NumLanes; lane++) begin
           int tap;
           tap = BankDepth * lane + index;
-          if (!slot_freeze[s]) begin
+          if (!slot_freeze[s] && slot_phase[s] != PhHold && slot_phase[s-1] != PhHold) begin
             write_word(tap, saturate(word[tap] + history(s - 2 - latency - tap / 2) * error, 28));
           end
         end
@@ -384,7 +387,8 @@ module tb_ec;
     if (index < 96) return PhProbe;
     if (index < 32863) return PhCorrelate;
     if (index < latency + 32891 + filter_slots) return PhLoad;
-    if (index < latency + 32891 + filter_slots + converge_slots) return PhConverge;
+    if (index < latency + 32891 + filter_slots + hold_slots) return PhHold;
+    if (index < latency + 32891 + filter_slots + hold_slots + converge_slots) return PhConverge;
     return PhData;
   endfunction
 
@@ -619,7 +623,7 @@ module tb_ec;
     bit reads_defined;
     index = 0;
     reads_defined = 1'b0;
-    last = latency + 32891 + filter_slots + converge_slots + data_slots;
+    last = latency + 32891 + filter_slots + hold_slots + converge_slots + data_slots;
     converge_slot = -1;
     // a reset ends the attempt, as the phase machine returns to IDLE
     while (index < last && !(reset_slot >= 0 && slots > reset_slot)) begin
@@ -725,6 +729,7 @@ module tb_ec;
     if (!$value$plusargs("dc=%d", dc_offset)) dc_offset = 0;
     if (!$value$plusargs("debug=%d", debug)) debug = 1'b0;
     passed = 0;
+    hold_slots = 0;
     failed = 0;
     slots = 0;
     head = 0;
@@ -779,7 +784,9 @@ module tb_ec;
     for (int index = 0; index < 4; index++) begin
       run_slot(0, PhIdle, pick_length(), 1'b0, 1'b0);
     end
+    hold_slots = 9;
     run_attempt(60, 40, 500);
+    hold_slots = 0;
     run_slot(0, PhIdle, 10, 1'b0, 1'b0);
     check_banks("end of the attempt");
     run_stopped(16);
@@ -803,7 +810,9 @@ module tb_ec;
     latency = (latency + 2) % 8;
     cfg.conv_latency = LatencyWidth'(latency);
     ctl.conv_latency = LatencyWidth'(latency);
+    hold_slots = 3;
     run_attempt(30, 20, 60);
+    hold_slots = 0;
     run_slot(0, PhIdle, 10, 1'b0, 1'b0);
     check_banks("end of the third attempt");
     run_stopped(4);
