@@ -17,9 +17,9 @@ module hek_lanes
   `include "hek_assert.svh"
 
   localparam int unsigned SumWidth = WordWidth + 1;
-  localparam int unsigned WideWidth = WordWidth + 2;
-  localparam logic signed [WideWidth-1:0] WordMax = WideWidth'((1 << (WordWidth - 1)) - 1);
-  localparam logic signed [WideWidth-1:0] WordMin = -WideWidth'(1 << (WordWidth - 1));
+  localparam logic signed [WordWidth-1:0] WordMax = $signed({1'b0, {(WordWidth - 1) {1'b1}}});
+  localparam logic signed [WordWidth-1:0] WordMin = $signed({1'b1, {(WordWidth - 1) {1'b0}}});
+  localparam int unsigned TreePairs = NumLanes / 2;
   localparam logic signed [AccWidth:0] AccMax = (AccWidth + 1)'((1 << (AccWidth - 1)) - 1);
   localparam logic signed [AccWidth:0] AccMin = -(AccWidth + 1)'(1 << (AccWidth - 1));
 
@@ -28,7 +28,12 @@ module hek_lanes
   logic [NumLanes-1:0] borrow;
   logic signed [TreeWidth-1:0] tree_sum;
   logic signed [AccWidth-1:0] acc_q[2];
+  logic signed [AccWidth-1:0] acc_base;
   logic signed [AccWidth:0] acc_next;
+  logic signed [WordWidth-1:0] operand_inverse;
+
+  // every lane adds the operand or its complement, so the inversion is shared
+  assign operand_inverse = ~lane_cmd_i.operand;
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     localparam int unsigned LaneIndex = lane;
@@ -37,27 +42,32 @@ module hek_lanes
     logic signed [WordWidth-1:0] base;
     logic signed [WordWidth-1:0] addend;
     logic signed [SumWidth-1:0] sum;
-    logic signed [WideWidth-1:0] wide;
+    logic overflow;
     logic signed [WordWidth-1:0] tail;
-    hek_sym_t symbol;
-    logic negate;
-    logic active;
+    logic load;
     logic pick;
     logic flip;
 
     assign head = bank_q[lane][0];
-    assign symbol = lane_cmd_i.symbol[lane];
 
-    // ALU, the symbol picks add, subtract or nothing
-    assign active = lane_cmd_i.alu_op == AluLoad
-        || (lane_cmd_i.alu_op != AluHold && symbol != 2'sd0);
-    assign negate = active && symbol == -2'sd1 && lane_cmd_i.alu_op != AluLoad;
-    assign base = lane_cmd_i.alu_op == AluFirst ? WordWidth'(0) : head;
-    assign addend = active ? (lane_cmd_i.operand ^ $signed({WordWidth{negate}})) : WordWidth'(0);
-    assign sum = SumWidth'(base) + SumWidth'(addend) + $signed(SumWidth'(negate));
-    assign wide = lane_cmd_i.alu_op == AluLoad ? $signed({sum, 1'b0}) : WideWidth'(sum);
-    assign tail = wide > WordMax ? WordWidth'(WordMax)
-        : wide < WordMin ? WordWidth'(WordMin) : WordWidth'(wide);
+    // ALU, the lane's own command bits pick add, subtract or nothing
+    assign load = lane_cmd_i.alu_op == AluLoad;
+    assign base = lane_cmd_i.first[lane] ? WordWidth'(0) : head;
+    assign addend = (lane_cmd_i.operand & $signed(
+        {WordWidth{lane_cmd_i.plus[lane]}}
+    )) | (operand_inverse & $signed(
+        {WordWidth{lane_cmd_i.minus[lane]}}
+    ));
+    assign sum = SumWidth'(base) + SumWidth'(addend) + $signed(SumWidth'(lane_cmd_i.minus[lane]));
+
+    // The load pass writes twice the sum, which fits only if the top three bits agree.
+    assign overflow = sum[SumWidth-1] != sum[SumWidth-2]
+        || (load && sum[SumWidth-2] != sum[SumWidth-3]);
+    assign tail = overflow ? (sum[SumWidth-1] ? WordMin : WordMax) : load ? $signed(
+        {sum[SumWidth-3:0], 1'b0}
+    ) : $signed(
+        sum[WordWidth-1:0]
+    );
 
     // bank
     always_ff @(posedge clk_i) begin
@@ -70,29 +80,47 @@ module hek_lanes
     end
 
     // tree input, negated as ones' complement with the +1 counted in borrow
-    assign pick = (lane_cmd_i.tree_op == TreeProduct && symbol != 2'sd0)
+    assign pick = (lane_cmd_i.tree_op == TreeProduct
+                   && (lane_cmd_i.plus[lane] || lane_cmd_i.minus[lane]))
         || (lane_cmd_i.tree_op == TreeSelect && lane_cmd_i.lane == LaneIndexWidth'(LaneIndex));
-    assign flip = lane_cmd_i.tree_op == TreeProduct && symbol == -2'sd1;
+    assign flip = lane_cmd_i.tree_op == TreeProduct && lane_cmd_i.minus[lane];
     assign term[lane] = pick ? TreeWidth'($signed(
         head[WordWidth-1:HeadLsb] ^ {CoefWidth{flip}}
     )) : TreeWidth'(0);
     assign borrow[lane] = pick && flip;
 
     `HEK_ASSERT(a_word_no_wrap,
-                lane_cmd_i.shift && !$isunknown(wide) |-> tail[WordWidth-1] == wide[WideWidth-1])
+                lane_cmd_i.shift && !$isunknown(sum) |-> tail[WordWidth-1] == sum[SumWidth-1])
   end
 
-  // reduction tree
-  always_comb begin
-    tree_sum = '0;
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      tree_sum = tree_sum + term[lane] + $signed(TreeWidth'(borrow[lane]));
-    end
+  // Reduction tree of 23 adders, balanced. Each adder and the accumulator take one borrow
+  // as carry-in, which uses up the 24 borrows.
+  logic signed [TreeWidth-1:0] level1 [  TreePairs];
+  logic signed [TreeWidth-1:0] level2 [TreePairs/2];
+  logic signed [TreeWidth-1:0] level3 [TreePairs/4];
+  logic signed [TreeWidth-1:0] level4;
+
+  for (genvar pair = 0; pair < TreePairs; pair++) begin : g_level1
+    assign level1[pair] = term[2*pair] + term[2*pair+1] + $signed(TreeWidth'(borrow[pair]));
   end
+  for (genvar pair = 0; pair < TreePairs / 2; pair++) begin : g_level2
+    assign level2[pair] = level1[2*pair] + level1[2*pair+1] + $signed(
+        TreeWidth'(borrow[TreePairs+pair])
+    );
+  end
+  for (genvar pair = 0; pair < TreePairs / 4; pair++) begin : g_level3
+    assign level3[pair] = level2[2*pair] + level2[2*pair+1] + $signed(
+        TreeWidth'(borrow[TreePairs+TreePairs/2+pair])
+    );
+  end
+  assign level4 = level3[0] + level3[1] + $signed(TreeWidth'(borrow[NumLanes-3]));
+  assign tree_sum = level4 + level3[2] + $signed(TreeWidth'(borrow[NumLanes-2]));
 
   // per-phase accumulators
-  assign acc_next = lane_cmd_i.acc_first ? (AccWidth + 1)'(tree_sum)
-      : (AccWidth + 1)'(acc_q[lane_cmd_i.acc_phase]) + (AccWidth + 1)'(tree_sum);
+  assign acc_base = lane_cmd_i.acc_first ? AccWidth'(0) : acc_q[lane_cmd_i.acc_phase];
+  assign acc_next = (AccWidth + 1)'(acc_base) + (AccWidth + 1)'(tree_sum) + $signed(
+      (AccWidth + 1)'(borrow[NumLanes-1])
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,8 +142,12 @@ module hek_lanes
   // The accumulator holds at most 96 heads of 20 bits, which is exact in 27 bits.
   `HEK_ASSERT(a_acc_no_wrap, lane_cmd_i.tree_op != TreeOff && !$isunknown(acc_next)
                              |-> acc_next <= AccMax && acc_next >= AccMin)
-  // A bank is written only at its tail and only while it shifts.
+  // A bank is written only at its tail and only while it shifts, and a product pass holds it.
   `HEK_ASSERT(a_write_with_shift, lane_cmd_i.alu_op != AluHold |-> lane_cmd_i.shift)
+  `HEK_ASSERT(
+      a_product_holds,
+      lane_cmd_i.tree_op == TreeProduct |-> lane_cmd_i.operand == '0 && lane_cmd_i.first == '0)
+  `HEK_ASSERT(a_sign_once, (lane_cmd_i.plus & lane_cmd_i.minus) == '0)
   `HEK_ASSERT(a_select_loads, lane_cmd_i.tree_op == TreeSelect |-> lane_cmd_i.acc_first)
   `HEK_ASSERT_KNOWN(a_cmd_known, {lane_cmd_i.shift, lane_cmd_i.alu_op, lane_cmd_i.tree_op})
   `HEK_ASSERT_KNOWN(a_echo_known, {echo_o.valid, echo_o.phase})
