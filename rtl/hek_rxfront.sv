@@ -28,6 +28,11 @@ module hek_rxfront
   localparam int unsigned SumWidth = EstWidth + 1;
   localparam int unsigned ResidShift = 8;
   localparam int unsigned QuietDcShift = 6;
+  localparam logic [4:0] TrackShiftOffset = 5'd8;
+  localparam int unsigned DcFracWidth = 12;
+  localparam int unsigned DcAccWidth = DcWidth + DcFracWidth;
+  localparam int unsigned DcStepWidth = ResidWidth + DcFracWidth;
+  localparam int unsigned DcSplit = 16;
   localparam int unsigned GainWidth = ResidWidth + 4;
   localparam int unsigned GainFixedShift = 4;
   localparam int unsigned ScaledWidth = GainWidth - GainFixedShift;
@@ -187,13 +192,15 @@ module hek_rxfront
   assign echo1 = echo_i.valid && echo_i.phase;
 
   // A phase-1 strobe before the phase-0 estimate ends the slot early, and the next slot
-  // restarts the lanes, so neither estimate of the cut pass will come.
+  // restarts the lanes, so neither estimate of the cut pass will come. Both samples of the
+  // pair then take zero. The held phase-0 sample forms a cycle after the cut, to keep the
+  // strobe off the residual path.
   assign cut = capture1 && (pending0_q != '0 || slot_i.slot_start) && !echo0;
 
   // both halves of a pair can wait together, and phase 0 is then the older
   assign next_phase = !hold0_valid_q;
   assign held = hold0_valid_q || hold1_valid_q;
-  assign wait_now = next_phase ? hold1_wait_q : (hold0_wait_q && !cut);
+  assign wait_now = next_phase ? hold1_wait_q : hold0_wait_q;
   assign echo_now = echo_i.valid && echo_i.phase == next_phase && wait_now;
   assign echo_buffered = next_phase ? buffer1_valid_q : buffer0_valid_q;
   assign no_pass = !wait_now && !echo_buffered;
@@ -292,21 +299,32 @@ module hek_rxfront
   logic signed [AdcWidth-1:0] form_data;
   logic signed [SumWidth-1:0] form_sum;
   logic resid_restart_q;
+  hek_phase_e form_pair;
+  logic [4:0] dc_shift_q;
+  logic dc_track_q;
 
   assign form_data = next_phase ? hold1_data_q : hold0_data_q;
+  assign form_pair = next_phase ? hold1_pair_q : hold0_pair_q;
   assign form_sum  = (SumWidth'(form_data) <<< ResidShift) - SumWidth'(dc_q) - SumWidth'(estimate);
 
+  // The DC loop's step and whether it tracks are settled with the residual, which keeps the
+  // phase decode off the loop's path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resid_o <= '0;
       resid_restart_q <= 1'b0;
+      dc_shift_q <= '0;
+      dc_track_q <= 1'b0;
     end else begin
       resid_o.valid <= form;
+      dc_track_q <= form && form_pair inside {PhQuiet, PhConverge, PhData};
       if (form) begin
         resid_o.phase <= next_phase;
-        resid_o.pair_phase <= next_phase ? hold1_pair_q : hold0_pair_q;
+        resid_o.pair_phase <= form_pair;
         resid_o.value <= sat_resid(form_sum);
         resid_restart_q <= !next_phase && hold0_restart_q;
+        dc_shift_q <= form_pair == PhQuiet ? 5'(QuietDcShift)
+            : {1'b0, cfg_i.dc_shift} + TrackShiftOffset;
       end
     end
   end
@@ -315,29 +333,24 @@ module hek_rxfront
   // The seed comes at the end of the load pass, before any residual of that slot's pair,
   // and no update from a LOAD pair can meet it. dc carries 12 more fraction bits below its
   // Q11.8 value, because the tracking steps are far below one Q.8 unit.
-  localparam int unsigned DcFracWidth = 12;
-  localparam int unsigned DcAccWidth = DcWidth + DcFracWidth;
-  localparam int unsigned DcStepWidth = ResidWidth + DcFracWidth;
-  localparam logic [4:0] TrackShiftOffset = 5'd8;
 
   logic [DcFracWidth-1:0] dc_frac_q;
   logic [DcFracWidth-1:0] dc_frac_d;
-  logic [4:0] dc_shift_now;
   logic signed [DcStepWidth-1:0] dc_step;
   logic signed [DcAccWidth:0] dc_sum;
+  logic [DcSplit:0] dc_low;
+  logic [DcAccWidth-DcSplit:0] dc_high[2];
   logic dc_track;
 
-  always_comb begin
-    dc_shift_now = 5'(QuietDcShift);
-    if (resid_o.pair_phase == PhConverge || resid_o.pair_phase == PhData) begin
-      dc_shift_now = {1'b0, cfg_i.dc_shift} + TrackShiftOffset;
-    end
-    dc_step = (DcStepWidth'(resid_o.value) <<< DcFracWidth) >>> dc_shift_now;
-  end
-
-  assign dc_sum = (DcAccWidth + 1)'($signed({dc_q, dc_frac_q})) + (DcAccWidth + 1)'(dc_step);
-  assign dc_track = resid_o.valid && !dc_seed_i.valid && (resid_o.pair_phase == PhQuiet
-      || resid_o.pair_phase == PhConverge || resid_o.pair_phase == PhData);
+  assign dc_step = (DcStepWidth'(resid_o.value) <<< DcFracWidth) >>> dc_shift_q;
+  // The sum is carry-select above bit 16, because a ripple over 33 bits misses the cycle.
+  assign dc_low = {1'b0, dc_q[DcSplit-DcFracWidth-1:0], dc_frac_q} + {1'b0, dc_step[DcSplit-1:0]};
+  assign dc_high[0] = {dc_q[DcWidth-1], dc_q[DcWidth-1:DcSplit-DcFracWidth]}
+      + (DcAccWidth - DcSplit + 1)'(dc_step[DcStepWidth-1:DcSplit]);
+  assign dc_high[1] = {dc_q[DcWidth-1], dc_q[DcWidth-1:DcSplit-DcFracWidth]}
+      + (DcAccWidth - DcSplit + 1)'(dc_step[DcStepWidth-1:DcSplit]) + 1'b1;
+  assign dc_sum = $signed({dc_high[dc_low[DcSplit]], dc_low[DcSplit-1:0]});
+  assign dc_track = dc_track_q && !dc_seed_i.valid;
 
   always_comb begin
     dc_d = dc_q;
@@ -457,7 +470,6 @@ module hek_rxfront
   // energy blocks
   logic signed [ResidWidth-ResidShift-1:0] energy_shifted;
   logic signed [EqWidth-1:0] energy_sample;
-  logic [MagWidth-1:0] energy_magnitude;
   logic [SquareWidth-1:0] energy_square;
   logic [BlockCountWidth-1:0] energy_count_q;
   logic [BlockCountWidth-1:0] energy_index;
@@ -467,8 +479,7 @@ module hek_rxfront
 
   assign energy_shifted = $signed(resid_o.value[ResidWidth-1:ResidShift]);
   assign energy_sample = sat_eq(ScaledWidth'(energy_shifted));
-  assign energy_magnitude = magnitude(energy_sample);
-  assign energy_square = SquareWidth'(energy_magnitude) * SquareWidth'(energy_magnitude);
+  assign energy_square = $unsigned(SquareWidth'(energy_sample) * SquareWidth'(energy_sample));
   assign energy_index = resid_restart_q ? '0 : energy_count_q;
   assign energy_base = energy_index == '0 ? '0 : energy_sum_q;
 
