@@ -390,6 +390,15 @@ DFE taps and the decision history become 0, the FFE sample history becomes 0, th
 MSE becomes 2^20 - 1 and the activity window and hold counters restart. Symbols are
 numbered like pairs, and r[n][p], d[n] and err[n] are taken as 0 for n < m_c.
 
+When the phase leaves CONVERGE or DATA, the updates still owed are dropped, not
+flushed. With N the last pair of CONVERGE or DATA, the FFE applies the updates
+driven by err[k] for k <= N - 2 and the DFE those for k <= N - 1, and the later
+ones are never applied. Coefficients read back after that hold these updates and
+no others. The rule is the same however the phase ends, and when the strobes stop
+the last DFE update lands before the FAIL that strobe loss brings. For example,
+when link loss makes slot 5,000 the first IDLE slot, N is 4,999 and the last
+updates are driven by err[4,997] in the FFE and by err[4,998] in the DFE.
+
 FFE
 ~~~
 
