@@ -9,8 +9,10 @@ module hek_dfe
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    // every unit takes the whole control and configuration structs and reads its own fields
+    // every unit takes the whole slot, control and configuration structs and reads its own
+    // fields
     /* verilator lint_off UNUSEDSIGNAL */
+    input  hek_slot_t                     slot_i,
     input  hek_ctl_t                      ctl_i,
     input  hek_cfg_t                      cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -53,6 +55,9 @@ module hek_dfe
   localparam int unsigned AgeHighWidth = GearAgeWidth - WindowWidth;
   localparam int unsigned IdleWait = 12;
   localparam int unsigned IdleWidth = $clog2(IdleWait + 1);
+  localparam int unsigned DecisionLead = 2;
+  localparam int unsigned LeadMax = 3;
+  localparam int unsigned LeadWidth = 3;
 
   typedef logic signed [DfeWordWidth-1:0] dfe_word_t;
   typedef logic signed [DfeWordWidth:0] dfe_wide_t;
@@ -120,6 +125,7 @@ module hek_dfe
   logic start_read;
   logic read_wanted;
   logic eq_running;
+  logic data_phase;
   logic [IdleWidth-1:0] idle_q;
 
   // storage
@@ -171,6 +177,13 @@ module hek_dfe
   logic status_valid_q;
 
   // PCS and readback
+  logic [LeadWidth-2:0] slot_lead_q;
+  logic [LeadWidth-1:0] slot_lead;
+  logic [LeadWidth-1:0] slot_lead_d;
+  logic decision_on_time;
+  logic decision_now;
+  logic decision_late;
+  logic rx_pending_q;
   logic rx_valid_q;
   hek_sym_t rx_symbol_q;
   logic coef_pending_q;
@@ -184,6 +197,7 @@ module hek_dfe
   assign pass_last = pass_active_q && (pass_count_q == WordIndexWidth'(unsigned'(LastWord)));
   assign pass_free = !pass_active_q || pass_last;
   assign eq_running = (ctl_i.phase == PhConverge) || (ctl_i.phase == PhData);
+  assign data_phase = ctl_i.phase == PhData;
 
   // A read rotation must never be running when a symbol arrives, so we start one only
   // outside CONVERGE and DATA and once the symbols of the last pairs have drained.
@@ -460,15 +474,48 @@ module hek_dfe
   assign slicer_o.err = error_cur;
 
   // Decisions to the PCS
+  // d[m] belongs to slot m + 2. We count slot starts against symbols, and a symbol
+  // that arrives while the count says slot m + 1 (a slot stretched by a missing strobe)
+  // waits for the next slot start and takes the phase of that slot.
+
+  always_comb begin
+    slot_lead = {1'b0, slot_lead_q} + LeadWidth'(slot_i.slot_start);
+    decision_on_time = slot_lead >= LeadWidth'(DecisionLead);
+    decision_now = ffe_i.valid && ffe_i.data && decision_on_time;
+    decision_late = rx_pending_q && slot_i.slot_start;
+    slot_lead_d = slot_lead - LeadWidth'(ffe_i.valid);
+    if (slot_lead_d > LeadWidth'(LeadMax)) begin
+      slot_lead_d = LeadWidth'(LeadMax);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_lead_q  <= '0;
+      rx_pending_q <= 1'b0;
+    end else if (ctl_i.converge_start) begin
+      slot_lead_q  <= '0;
+      rx_pending_q <= 1'b0;
+    end else begin
+      slot_lead_q <= slot_lead_d[LeadWidth-2:0];
+      if (ffe_i.valid) begin
+        rx_pending_q <= ffe_i.data && !decision_on_time;
+      end else if (slot_i.slot_start) begin
+        rx_pending_q <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_valid_q  <= 1'b0;
       rx_symbol_q <= 2'sd0;
     end else begin
-      rx_valid_q <= ffe_i.valid && ffe_i.data && (ctl_i.phase == PhData);
-      if (ffe_i.valid && ffe_i.data && (ctl_i.phase == PhData)) begin
+      rx_valid_q <= (decision_now || decision_late) && data_phase;
+      if (decision_now && data_phase) begin
         rx_symbol_q <= slice(q_new);
+      end else if (decision_late && data_phase) begin
+        rx_symbol_q <= decision_cur;
       end
     end
   end
@@ -603,6 +650,8 @@ module hek_dfe
       a_symbol_gap,
       ffe_i.valid |-> !(pass_active_q && (pass_update_q || pass_clear_q)) && !pass_pending_q)
   `HEK_ASSERT(a_no_symbol_at_start, ffe_i.valid |-> !ctl_i.converge_start)
+  `HEK_ASSERT(a_symbol_after_its_slot,
+              ffe_i.valid && eq_running |-> slot_lead != '0 && !rx_pending_q)
   `HEK_ASSERT(a_sum_bound, (sum_q <= SumWidth'(SumBound)) && (sum_q >= -SumWidth'(SumBound)))
   `HEK_ASSERT(a_mse_in_range, !slicer_valid_q || (mse_sum >= 0 && mse_sum <= $signed
               ((MseWidth + 2)'(MseStart))))

@@ -152,6 +152,7 @@ hek_cfg_t cfg;
   hek_dfe u_dfe (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .slot_i         (slot),
       .ctl_i          (ctl),
       .cfg_i          (cfg),
       .ffe_i          (ffe_out),

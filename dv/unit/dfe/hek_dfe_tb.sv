@@ -23,6 +23,7 @@ module hek_dfe_tb;
   end
 
   // DUT
+  hek_slot_t slot;
   hek_ctl_t ctl;
   hek_cfg_t cfg;
   hek_ffe_out_t ffe;
@@ -37,6 +38,7 @@ module hek_dfe_tb;
   hek_dfe dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .slot_i         (slot),
       .ctl_i          (ctl),
       .cfg_i          (cfg),
       .ffe_i          (ffe),
@@ -213,11 +215,26 @@ module hek_dfe_tb;
     longint cycle;
     symbol_t s;
     bit data;
-    bit deliver;
   } expect_t;
 
   expect_t slicer_expect[$];
   expect_t status_expect[$];
+
+  // Decisions by slot. Symbol m since the start is due in the start's slot + m + 2. A slot
+  // start is scheduled a few cycles before each symbol, or now and then just after it, as
+  // when a missing strobe stretches a slot, and the decision then waits for that slot.
+  typedef struct {
+    longint cycle;
+    int d;
+  } decision_t;
+
+  longint slot_starts[$];
+  decision_t pcs_expect[$];
+  bit decision_waiting;
+  int waiting_d;
+  longint late_slots;
+  longint late_delivered;
+  int last_pcs_symbol;
 
   // Stimulus state
 
@@ -246,6 +263,7 @@ module hek_dfe_tb;
     ctl.converge_start = 1'b0;
     ffe = '0;
     coef_req = '0;
+    slot = '0;
   endtask
 
   function automatic int pick_z(int position);
@@ -276,8 +294,16 @@ module hek_dfe_tb;
     x.cycle = cyc + 1;
     x.s = model.symbol(z, ucfg, int'(cfg.act_min), int'(cfg.data_thr), int'(cfg.loss_thr));
     x.data = data_pairs;
-    x.deliver = data_pairs && (ctl.phase == PhData);
     slicer_expect.push_back(x);
+    if (slot_starts.size() > 0 && slot_starts[0] > cyc) begin
+      decision_waiting = data_pairs;
+      waiting_d = x.s.d;
+    end else if (data_pairs && ctl.phase == PhData) begin
+      decision_t due;
+      due.cycle = cyc + 1;
+      due.d = x.s.d;
+      pcs_expect.push_back(due);
+    end
     x.cycle = cyc + 2;
     status_expect.push_back(x);
     last_symbol_cycle = cyc;
@@ -293,7 +319,19 @@ module hek_dfe_tb;
 
     check(slicer.valid == slicer_due, $sformatf(
           "slicer valid %0b, expected %0b", slicer.valid, slicer_due));
-    check(pcs_valid == (slicer_due && slicer_expect[0].deliver), "pcs valid");
+    begin
+      bit pcs_due = pcs_expect.size() > 0 && pcs_expect[0].cycle == cyc;
+      check(pcs_valid == pcs_due, $sformatf("pcs valid %0b, expected %0b", pcs_valid, pcs_due));
+      if (pcs_due) begin
+        decision_t due = pcs_expect.pop_front();
+        check($signed(pcs_symbol) == 2'(due.d), $sformatf(
+              "pcs symbol %0d, expected %0d", $signed(pcs_symbol), due.d));
+        last_pcs_symbol = due.d;
+        pcs_seen++;
+      end else begin
+        check($signed(pcs_symbol) == 2'(last_pcs_symbol), "pcs symbol held between pulses");
+      end
+    end
     if (slicer_due) begin
       x = slicer_expect.pop_front();
       check(
@@ -307,10 +345,6 @@ module hek_dfe_tb;
           x.s.d,
           x.s.err
           ));
-      if (x.deliver) begin
-        check($signed(pcs_symbol) == x.s.d, "pcs symbol");
-        pcs_seen++;
-      end
     end
 
     check(eq_status.valid == status_due, "status valid");
@@ -364,6 +398,15 @@ module hek_dfe_tb;
     read_recent = stream_on || (cyc - last_symbol_cycle <= DrainCycles);
   endtask
 
+  task automatic schedule_slot(longint symbol_cycle);
+    if (rand_range(0, 99) < 6) begin
+      slot_starts.push_back(symbol_cycle + rand_range(1, 3));
+      late_slots++;
+    end else begin
+      slot_starts.push_back(symbol_cycle - rand_range(0, 3));
+    end
+  endtask
+
   // One cycle: drive at the falling edge, check, then let the rising edge sample
 
   task automatic step_cycle(bit allow_symbol, int position);
@@ -372,12 +415,25 @@ module hek_dfe_tb;
     cyc++;
     drive_idle();
     ctl.phase = phase_next;
-    sending   = allow_symbol && stream_on && cyc >= next_symbol_cycle;
+    if (slot_starts.size() > 0 && slot_starts[0] == cyc) begin
+      void'(slot_starts.pop_front());
+      slot.slot_start = 1'b1;
+      if (decision_waiting && ctl.phase == PhData) begin
+        decision_t due;
+        due.cycle = cyc + 1;
+        due.d = waiting_d;
+        pcs_expect.push_back(due);
+        late_delivered++;
+      end
+      decision_waiting = 0;
+    end
+    sending = allow_symbol && stream_on && cyc >= next_symbol_cycle;
     // configuration moves only with a symbol or between passes, so every pass sees one value
     if (sending || cyc - last_symbol_cycle > 9) cfg = cfg_next;
     if (sending) begin
       send_symbol(position);
       next_symbol_cycle = int'(cyc) + rand_range(9, 11);
+      schedule_slot(next_symbol_cycle);
     end
     if ((!req_open && rand_range(0, 99) < 4) || rand_range(0, 999) < 5) begin
       int pick = rand_range(0, 99);
@@ -399,9 +455,14 @@ module hek_dfe_tb;
     ctl.converge_start = 1'b1;
     ctl.role = role_next;
     model.start(role_next);
+    slot.slot_start = 1'b1;
+    slot_starts.delete();
+    decision_waiting = 0;
     #1;
     check_outputs();
     next_symbol_cycle = int'(cyc) + rand_range(12, 30);
+    slot_starts.push_back(cyc + rand_range(2, 8));
+    schedule_slot(next_symbol_cycle);
     stream_on = 1;
   endtask
 
@@ -431,6 +492,10 @@ module hek_dfe_tb;
     rst_n = 1'b0;
     slicer_expect.delete();
     status_expect.delete();
+    pcs_expect.delete();
+    slot_starts.delete();
+    decision_waiting = 0;
+    last_pcs_symbol = 0;
     req_open  = 0;
     stream_on = 0;
     drive_idle();
@@ -558,14 +623,16 @@ module hek_dfe_tb;
     end
 
     for (int i = 0; i < 30; i++) step_cycle(0, 0);
-    check(slicer_expect.size() == 0 && status_expect.size() == 0, "every symbol answered");
+    check(slicer_expect.size() == 0 && status_expect.size() == 0 && pcs_expect.size() == 0,
+          "every symbol answered");
+    check(late_delivered > 10, "decisions held for a late slot start");
     check(readbacks > 100 && read_during_pass, "readbacks seen");
     check(model.saturations > 0 && model.q_saturations > 0, "saturation reached in the model");
     check(pcs_seen > 1000, "decisions delivered");
     check(model.held > 1000, "errors held in slave mode");
     $display(
-        "hek_dfe_tb: %0d symbols, %0d decisions, %0d readbacks, %0d tap and %0d slicer saturations",
-        symbols_sent, pcs_seen, readbacks, model.saturations, model.q_saturations);
+        "hek_dfe_tb: %0d symbols, %0d decisions (%0d after a late slot start), %0d readbacks, %0d tap and %0d slicer saturations",
+        symbols_sent, pcs_seen, late_delivered, readbacks, model.saturations, model.q_saturations);
     if (errors == 0) $display("PASS hek_dfe_tb (%0d checks)", checks);
     else $fatal(1, "FAIL hek_dfe_tb: %0d errors", errors);
     $finish;
