@@ -7,23 +7,24 @@
 module hek_dfe
   import hek_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // every unit takes the whole slot, control and configuration structs and reads its own
     // fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hek_slot_t                     slot_i,
-    input  hek_ctl_t                      ctl_i,
-    input  hek_cfg_t                      cfg_i,
+    input  hek_slot_t                         slot_i,
+    input  hek_ctl_t                          ctl_i,
+    input  hek_cfg_t                          cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  hek_ffe_out_t                  ffe_i,
-    input  hek_coef_req_t                 coef_req_i,
-    output hek_slicer_t                   slicer_o,
-    output hek_eq_status_t                eq_status_o,
-    output logic           [MseWidth-1:0] mse_o,
-    output logic                          pcs_rx_valid_o,
-    output logic           [         1:0] pcs_rx_symbol_o,
-    output hek_coef_rsp_t                 coef_rsp_o
+    input  hek_ffe_out_t                      ffe_i,
+    input  logic           [GearAgeWidth-1:0] ffe_age_i,
+    input  hek_coef_req_t                     coef_req_i,
+    output hek_slicer_t                       slicer_o,
+    output hek_eq_status_t                    eq_status_o,
+    output logic           [    MseWidth-1:0] mse_o,
+    output logic                              pcs_rx_valid_o,
+    output logic           [             1:0] pcs_rx_symbol_o,
+    output hek_coef_rsp_t                     coef_rsp_o
 );
 
   `include "hek_assert.svh"
@@ -52,7 +53,6 @@ module hek_dfe
   localparam logic [MseWidth-1:0] MseStart = '1;
 
   localparam int unsigned WindowWidth = $clog2(ActivityWindow);
-  localparam int unsigned AgeHighWidth = GearAgeWidth - WindowWidth;
   localparam int unsigned IdleWait = 12;
   localparam int unsigned IdleWidth = $clog2(IdleWait + 1);
   localparam int unsigned DecisionLead = 2;
@@ -83,9 +83,7 @@ module hek_dfe
   endfunction
 
   // err = q - A*d cannot overflow, because d = +1 needs q > A/2 and d = -1 needs q < -A/2
-  function automatic slicer_word_t slicer_error(slicer_word_t q);
-    hek_sym_t decision;
-    decision = slice(q);
+  function automatic slicer_word_t slicer_error(slicer_word_t q, hek_sym_t decision);
     if (decision == 2'sd1) begin
       return q - slicer_word_t'(SlicerLevel);
     end
@@ -118,6 +116,7 @@ module hek_dfe
   logic pass_clear_q;
   logic pass_pending_q;
   logic [WordIndexWidth-1:0] pass_count_q;
+  logic pass_first_q;
   logic pass_first;
   logic pass_last;
   logic pass_free;
@@ -147,20 +146,15 @@ module hek_dfe
   slicer_word_t q_new;
   slicer_word_t error_cur;
   hek_sym_t decision_cur;
+  hek_sym_t decision_q;
   logic slicer_valid_q;
   logic data_q;
   hek_sym_t error_sign_q;
 
   // LMS
-  logic [AgeHighWidth-1:0] age_high_q;
-  logic [WindowWidth-1:0] age_low_q;
-  logic [GearAgeWidth-1:0] age;
-  logic [GearAgeWidth-1:0] gear_end0;
-  logic [GearAgeWidth-1:0] gear_end1;
-  logic [3:0] step_shift;
   logic [3:0] step_shift_q;
   logic [StepWidth-1:0] step;
-  logic slave_hold;
+  logic lms_hold;
   dfe_wide_t step_wide;
 
   // MSE and activity
@@ -193,7 +187,8 @@ module hek_dfe
 
   // Pass sequencer
 
-  assign pass_first = pass_count_q == '0;
+  // word 0 of a pass, kept as a flop of its own because it selects half the operands
+  assign pass_first = pass_first_q;
   assign pass_last = pass_active_q && (pass_count_q == WordIndexWidth'(unsigned'(LastWord)));
   assign pass_free = !pass_active_q || pass_last;
   assign eq_running = (ctl_i.phase == PhConverge) || (ctl_i.phase == PhData);
@@ -214,12 +209,14 @@ module hek_dfe
       pass_clear_q   <= 1'b1;
       pass_pending_q <= 1'b0;
       pass_count_q   <= '0;
+      pass_first_q   <= 1'b1;
     end else if (ctl_i.converge_start) begin
       pass_active_q  <= 1'b1;
       pass_update_q  <= 1'b0;
       pass_clear_q   <= 1'b1;
       pass_pending_q <= 1'b0;
       pass_count_q   <= '0;
+      pass_first_q   <= 1'b1;
     end else begin
       pass_pending_q <= (pass_pending_q || ffe_i.valid) && !start_update;
       if (start_update || start_read) begin
@@ -227,9 +224,11 @@ module hek_dfe
         pass_update_q <= start_update;
         pass_clear_q  <= 1'b0;
         pass_count_q  <= '0;
+        pass_first_q  <= 1'b1;
       end else if (pass_active_q) begin
         pass_active_q <= !pass_last;
         pass_count_q  <= pass_count_q + 1'b1;
+        pass_first_q  <= &pass_count_q;
       end
     end
   end
@@ -248,7 +247,9 @@ module hek_dfe
   // Pass cycle 0 inserts the newest decision, which shifts every ring by one entry,
   // so that cycle reads its sum operand from the tail of the ring below.
 
-  assign decision_cur = slice(q_q);
+  // the decision is registered beside q, which keeps the slicer's comparators out of
+  // the paths into the feedback sum and the MSE
+  assign decision_cur = decision_q;
 
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -324,32 +325,20 @@ module hek_dfe
   end
 
   // LMS step
-  // The pass after symbol m applies err[m-1] while age_q still counts m, so the
-  // gear bounds of the spec's "m - m_c < end" rule are compared with <=.
+  // We take the symbol count from the FFE, which has finished the pass of symbol m when
+  // z[m] arrives and so counts m + 1 - m_c. The pass after symbol m applies err[m-1].
+  // A frozen pass, and one driven by an error of the hold at the start, uses the largest
+  // shift, whose step is zero.
 
-  assign age = {age_high_q, age_low_q};
-  assign slave_hold = ctl_i.role && age <= GearAgeWidth'(SlaveHoldSymbols);
-  assign gear_end0 = GearAgeWidth'(1'b1) << cfg_i.dfe_gears.g0.dur;
-  assign gear_end1 = gear_end0 + (GearAgeWidth'(1'b1) << cfg_i.dfe_gears.g1.dur);
+  assign lms_hold = ctl_i.role ? ffe_age_i <= GearAgeWidth'(SlaveHoldSymbols + 1) :
+      ffe_age_i <= GearAgeWidth'(MasterMeasurePairs + 1);
 
-  always_comb begin
-    if (age <= gear_end0) begin
-      step_shift = cfg_i.dfe_gears.g0.shift;
-    end else if (age <= gear_end1) begin
-      step_shift = cfg_i.dfe_gears.g1.shift;
-    end else begin
-      step_shift = cfg_i.dfe_gears.g2.shift;
-    end
-  end
-
-  // One gear serves a whole pass, taken when the pass starts. A frozen pass, and in slave
-  // mode a pass driven by one of the first 1024 errors, uses the largest shift, whose step
-  // is zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_shift_q <= '1;
     end else if (start_update) begin
-      step_shift_q <= cfg_i.dfe_freeze || slave_hold ? '1 : step_shift;
+      step_shift_q <= cfg_i.dfe_freeze || lms_hold ? '1 :
+          gear_shift(cfg_i.dfe_gears, ffe_age_i - GearAgeWidth'(2'd2));
     end
   end
 
@@ -398,30 +387,35 @@ module hek_dfe
 
   // Feedback sum
   // Each negated head is taken as its complement, and the +1s are gathered into one
-  // small operand, so the six terms and the running sum form a single adder tree.
+  // small operand. The terms are selected first and then summed in one expression, so
+  // that synthesis builds a single adder tree rather than a chain of six adders.
 
   always_comb begin
-    sum_t terms;
+    sum_t term[NumBanks];
     dfe_word_t inverted;
     logic [BankIndexWidth:0] negations;
-    terms = pass_first ? sum_t'(0) : sum_q;
     negations = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      inverted = ~head[bank];
+      term[bank] = '0;
+      inverted   = ~head[bank];
       if (sum_symbol[bank] == 2'sd1) begin
-        terms = terms + sum_t'(head[bank]);
+        term[bank] = sum_t'(head[bank]);
       end else if (sum_symbol[bank] == -2'sd1) begin
-        terms = terms + sum_t'(inverted);
-        negations = negations + 1'b1;
+        term[bank] = sum_t'(inverted);
+        negations  = negations + 1'b1;
       end
     end
-    sum_d = terms + $signed(SumWidth'(negations));
+    sum_d = sum_q + term[0] + term[1] + term[2] + term[3] + term[4] + term[5] +
+        $signed(SumWidth'(negations));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_q <= '0;
     end else if (ctl_i.converge_start) begin
+      sum_q <= '0;
+    end else if (start_update) begin
+      // the slicer has taken the sum in this cycle, and the next pass starts from zero
       sum_q <= '0;
     end else if (pass_active_q && pass_update_q) begin
       sum_q <= sum_d;
@@ -442,18 +436,20 @@ module hek_dfe
     end
   end
 
-  assign error_cur = slicer_error(q_q);
+  assign error_cur = slicer_error(q_q, decision_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       q_q          <= '0;
+      decision_q   <= 2'sd0;
       data_q       <= 1'b0;
       error_sign_q <= 2'sd0;
     end else if (ffe_i.valid) begin
       q_q    <= q_new;
+      decision_q <= slice(q_new);
       data_q <= ffe_i.data;
       // the first symbol after the start has no earlier error to learn from
-      error_sign_q <= (age == '0) ? 2'sd0 : sym_sign(error_cur);
+      error_sign_q <= (ffe_age_i == GearAgeWidth'(1'b1)) ? 2'sd0 : sym_sign(error_cur);
     end
   end
 
@@ -523,23 +519,6 @@ module hek_dfe
   assign pcs_rx_valid_o  = rx_valid_q;
   assign pcs_rx_symbol_o = $unsigned(rx_symbol_q);
 
-  // Symbol age
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_low_q  <= '0;
-      age_high_q <= '0;
-    end else if (ctl_i.converge_start) begin
-      age_low_q  <= '0;
-      age_high_q <= '0;
-    end else if (pass_last && pass_update_q) begin
-      age_low_q <= age_low_q + 1'b1;
-      if (age_low_q == '1 && age_high_q != '1) begin
-        age_high_q <= age_high_q + 1'b1;
-      end
-    end
-  end
-
   // MSE
   // Splitting the leak at bit 6 leaves one carry chain, and the borrow of the low
   // bits gives the floor of the arithmetic shift.
@@ -577,7 +556,8 @@ module hek_dfe
 
   // Activity windows
 
-  assign window_end = age_low_q == '1;
+  // the FFE count wraps its low bits and saturates the rest, so windows go on for good
+  assign window_end = ffe_age_i[WindowWidth-1:0] == '0;
   assign act_count_sum = (WindowWidth + 1)'(act_count_q) + (WindowWidth + 1)'(decision_cur != 0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -650,6 +630,9 @@ module hek_dfe
       a_symbol_gap,
       ffe_i.valid |-> !(pass_active_q && (pass_update_q || pass_clear_q)) && !pass_pending_q)
   `HEK_ASSERT(a_no_symbol_at_start, ffe_i.valid |-> !ctl_i.converge_start)
+  `HEK_ASSERT(a_pass_first, pass_first_q == (pass_count_q == '0))
+  `HEK_ASSERT(a_decision_of_q, decision_q == slice(q_q))
+  `HEK_ASSERT(a_start_after_pass, start_update |-> !(pass_active_q && pass_update_q && !pass_last))
   `HEK_ASSERT(a_symbol_after_its_slot,
               ffe_i.valid && eq_running |-> slot_lead != '0 && !rx_pending_q)
   `HEK_ASSERT(a_sum_bound, (sum_q <= SumWidth'(SumBound)) && (sum_q >= -SumWidth'(SumBound)))

@@ -2,19 +2,23 @@
 // The taps sit in two rotating banks of eight words, even taps on the phase-1 samples and
 // odd taps on the phase-0 samples, each bank with its own multiplier and LMS adder. The
 // arrival of a pair's phase-1 sample starts an 8-cycle pass in which every word passes the
-// head once, feeding the multiplier, and returns to the tail updated by err[m-2].
+// head once, feeding the multiplier, and returns to the tail updated by err[m-2]. The
+// multipliers are idle in that arrival cycle, so they form the timing detector's product.
 module hek_ffe
   import hek_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  hek_ctl_t      ctl_i,
-    input  hek_cfg_t      cfg_i,
-    input  hek_rsample_t  eq_i,
-    input  hek_slicer_t   slicer_i,
-    input  hek_coef_req_t coef_req_i,
-    output hek_ffe_out_t  ffe_o,
-    output hek_coef_rsp_t coef_rsp_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  hek_ctl_t                         ctl_i,
+    input  hek_cfg_t                         cfg_i,
+    input  hek_rsample_t                     eq_i,
+    input  hek_slicer_t                      slicer_i,
+    input  hek_coef_req_t                    coef_req_i,
+    output hek_ffe_out_t                     ffe_o,
+    output hek_detector_t                    detector_o,
+    output logic          [GearAgeWidth-1:0] age_o,
+    input  hek_sym_t                         measure_sign_i,
+    output hek_coef_rsp_t                    coef_rsp_o
 );
 
   `include "hek_assert.svh"
@@ -25,6 +29,9 @@ module hek_ffe
   localparam int unsigned TapIndexWidth = $clog2(NumFfeTaps);
   localparam int unsigned LmsLag = 2;
   localparam int unsigned SlaveHoldSymbols = 1024;
+  localparam int unsigned DetectorShift = 4;
+  localparam int unsigned AgeLowWidth = $clog2(ActivityWindow);
+  localparam int unsigned DetectorWidth = $bits(hek_detector_t) - 3;
   localparam int unsigned HistDepth = BankWords + LmsLag;
   localparam int unsigned ProductWidth = EqWidth + FfeCoefWidth;
   localparam int unsigned PairWidth = ProductWidth + 1;
@@ -58,14 +65,43 @@ module hek_ffe
   // pass control
   logic pass_q;
   logic [HeadWidth-1:0] head_q;
+  logic pair_in;
   logic insert;
   logic idle_turn;
   logic rotate;
   logic pass_end;
 
-  assign insert   = eq_i.valid && eq_i.phase;
+  // A pair that closes while a pass still runs (a slot cut short by an extra strobe)
+  // waits here and starts its pass as soon as the banks are free.
+  logic deferred_q;
+  logic deferred_data_q;
+  logic signed [EqWidth-1:0] deferred_value_q;
+  logic signed [EqWidth-1:0] insert_value;
+  logic insert_data;
+
+  assign pair_in = eq_i.valid && eq_i.phase;
+  assign insert = (pair_in || deferred_q) && !pass_q;
   assign pass_end = pass_q && head_q == HeadWidth'(BankWords - 1);
-  assign rotate   = pass_q || idle_turn;
+  assign rotate = pass_q || idle_turn;
+  assign insert_value = deferred_q ? deferred_value_q : eq_i.value;
+  assign insert_data = deferred_q ? deferred_data_q : eq_i.data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deferred_q <= 1'b0;
+    end else if (pair_in && pass_q) begin
+      deferred_q <= 1'b1;
+    end else if (insert) begin
+      deferred_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_in && pass_q) begin
+      deferred_value_q <= eq_i.value;
+      deferred_data_q  <= eq_i.data;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,7 +128,7 @@ module hek_ffe
   logic signed [EqWidth-1:0] history_in[NumBanks];
   logic phase0_waiting_q;
 
-  assign history_in[0] = eq_i.value;
+  assign history_in[0] = insert_value;
   assign history_in[1] = phase0_q;
 
   always_ff @(posedge clk_i) begin
@@ -121,16 +157,18 @@ module hek_ffe
   end
 
   // symbols since the first CONVERGE slot
-  // Samples older than that read as zero, so the history needs no clear.
+  // Samples older than that read as zero, so the history needs no clear. The count goes
+  // to the DFE too, whose activity windows need its low bits to wrap, so only the high
+  // bits saturate.
   logic [GearAgeWidth-1:0] age_q;
   logic [GearAgeWidth-1:0] lms_age;
   logic multiply_live;
   logic update_live;
-  logic slave_hold;
+  logic lms_hold;
 
   assign lms_age = age_q - GearAgeWidth'(LmsLag);
-  // in slave mode the errors of the first 1024 symbols leave the taps alone
-  assign slave_hold = ctl_i.role && age_q < GearAgeWidth'(SlaveHoldSymbols + LmsLag);
+  assign lms_hold = ctl_i.role ? age_q < GearAgeWidth'(SlaveHoldSymbols + LmsLag) :
+      age_q < GearAgeWidth'(MasterMeasurePairs + LmsLag);
   assign multiply_live = age_q >= GearAgeWidth'(head_q);
   assign update_live = age_q >= GearAgeWidth'(head_q) + GearAgeWidth'(LmsLag);
 
@@ -139,10 +177,15 @@ module hek_ffe
       age_q <= '0;
     end else if (ctl_i.converge_start) begin
       age_q <= '0;
-    end else if (pass_end && age_q != '1) begin
-      age_q <= age_q + 1'b1;
+    end else if (pass_end) begin
+      age_q[AgeLowWidth-1:0] <= age_q[AgeLowWidth-1:0] + 1'b1;
+      if (age_q[AgeLowWidth-1:0] == '1 && age_q[GearAgeWidth-1:AgeLowWidth] != '1) begin
+        age_q[GearAgeWidth-1:AgeLowWidth] <= age_q[GearAgeWidth-1:AgeLowWidth] + 1'b1;
+      end
     end
   end
+
+  assign age_o = age_q;
 
   // slicer error signs, err[m-2] drives the pass for z[m]
   // each sign is {nonzero, negative}
@@ -198,7 +241,7 @@ module hek_ffe
       update_sign_q  <= '0;
       update_shift_q <= '0;
     end else if (insert) begin
-      update_sign_q  <= cfg_i.ffe_freeze || slave_hold ? '0 : err_head;
+      update_sign_q  <= cfg_i.ffe_freeze || lms_hold ? '0 : err_head;
       update_shift_q <= gear_shift(cfg_i.ffe_gears, lms_age);
     end
   end
@@ -218,6 +261,8 @@ module hek_ffe
   logic updating;
   logic start_values_q;
   logic [TapIndexWidth-1:0] main_tap_q;
+  logic reload;
+  logic main_tap_move;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,8 +271,42 @@ module hek_ffe
     end else if (ctl_i.converge_start) begin
       start_values_q <= 1'b1;
       main_tap_q <= cfg_i.ffe_main;
+    end else if (reload) begin
+      start_values_q <= 1'b1;
+      if (main_tap_move) begin
+        main_tap_q <= main_tap_q == '1 ? main_tap_q - 1'b1 : main_tap_q + 1'b1;
+      end
     end else if (pass_end) begin
       start_values_q <= 1'b0;
+    end
+  end
+
+  // main tap phase in master mode
+  // Over the first 64 pairs every sample goes to the timing loop, whose integrator is
+  // idle in master mode and sums abs(r) of phase 1 minus that of phase 0. The main tap
+  // moves when the other phase is the stronger one, and the pass of z[m_c + 64] reads
+  // the new start values.
+  logic measure_q;
+  logic measure_negate;
+  logic signed [EqWidth-1:0] measure_term;
+  logic measure_last;
+
+  assign measure_last = insert && age_q == GearAgeWidth'(MasterMeasurePairs - 1);
+  // +abs for phase 1, -abs for phase 0, sent as the ones' complement and a carry so that
+  // no incrementer sits in the path to the integrator
+  assign measure_negate = eq_i.phase == eq_i.value[EqWidth-1];
+  assign measure_term = eq_i.value ^ $signed({EqWidth{measure_negate}});
+  assign reload = !ctl_i.role && pass_end && age_q == GearAgeWidth'(MasterMeasurePairs - 1);
+  // an even main tap sits on phase 1
+  assign main_tap_move = main_tap_q[0] ? measure_sign_i == 2'sd1 : measure_sign_i == -2'sd1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      measure_q <= 1'b0;
+    end else if (ctl_i.converge_start) begin
+      measure_q <= !ctl_i.role;
+    end else if (measure_last) begin
+      measure_q <= 1'b0;
     end
   end
 
@@ -246,11 +325,10 @@ module hek_ffe
                            $unsigned(update_sample[bank])) >> update_shift_q;
       update_delta[bank] = $signed(UpdateWidth'(update_step[bank]));
       update_raise[bank] = update_sign_q[0] ^ update_sample[bank][EqWidth-1];
-      if (update_raise[bank]) begin
-        update_sum[bank] = UpdateWidth'(head_word[bank]) + update_delta[bank];
-      end else begin
-        update_sum[bank] = UpdateWidth'(head_word[bank]) - update_delta[bank];
-      end
+      // one adder, the step negated as its complement plus a carry
+      update_sum[bank] = UpdateWidth'(head_word[bank]) +
+          (update_delta[bank] ^ $signed({UpdateWidth{!update_raise[bank]}})) +
+          UpdateWidth'($signed({1'b0, !update_raise[bank]}));
       tail_word[bank] = head_word[bank];
       if (updating) begin
         tail_word[bank] = sat_word(update_sum[bank]);
@@ -270,11 +348,35 @@ module hek_ffe
   end
 
   // multiply both banks and add, then accumulate
+  // The insert cycle leaves the multipliers free, so we form the timing detector's
+  // b * (a - c) there, with a = r[m-1][0], b = r[m-1][1] and c = r[m][0]. It is taken as
+  // a*b + ~c*b + b, because a subtractor in front of the multipliers would lengthen
+  // their path.
   logic signed [FfeCoefWidth-1:0] coef[NumBanks];
+  logic signed [EqWidth-1:0] factor[NumBanks];
+  logic signed [EqWidth-1:0] detector_b;
+  logic signed [EqWidth-1:0] detector_extra;
   logic signed [PairWidth-1:0] product_q;
+  logic detector_valid_q;
 
-  assign coef[0] = $signed(head_word[0][FfeWordWidth-1-:FfeCoefWidth]);
-  assign coef[1] = $signed(head_word[1][FfeWordWidth-1-:FfeCoefWidth]);
+  // r[m_c - 1] reads as zero
+  assign detector_b = history_q[0][LmsLag] & $signed({EqWidth{age_q != '0}});
+
+  always_comb begin
+    coef[0] = $signed(head_word[0][FfeWordWidth-1-:FfeCoefWidth]);
+    coef[1] = $signed(head_word[1][FfeWordWidth-1-:FfeCoefWidth]);
+    factor[0] = multiply_sample[0];
+    factor[1] = multiply_sample[1];
+    detector_extra = '0;
+    // selected by pass_q alone, as product_q loads only in a pass or an insert cycle
+    if (!pass_q) begin
+      coef[0] = FfeCoefWidth'(history_q[1][LmsLag]);
+      coef[1] = FfeCoefWidth'(~phase0_q);
+      factor[0] = detector_b;
+      factor[1] = detector_b;
+      detector_extra = detector_b;
+    end
+  end
   logic product_valid_q;
   logic product_first_q;
   logic product_last_q;
@@ -286,11 +388,26 @@ module hek_ffe
   logic out_data_q;
 
   always_ff @(posedge clk_i) begin
-    if (pass_q) begin
-      product_q <= PairWidth'(coef[0]) * PairWidth'(multiply_sample[0])
-          + PairWidth'(coef[1]) * PairWidth'(multiply_sample[1]);
+    if (pass_q || insert) begin
+      product_q <= PairWidth'(coef[0]) * PairWidth'(factor[0])
+          + PairWidth'(coef[1]) * PairWidth'(factor[1]) + PairWidth'(detector_extra);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detector_valid_q <= 1'b0;
+    end else begin
+      detector_valid_q <= insert;
+    end
+  end
+
+  assign detector_o.valid = detector_valid_q;
+  assign detector_o.measure = measure_q && eq_i.valid;
+  assign detector_o.carry = detector_o.measure && measure_negate;
+  assign detector_o.value = measure_q ? DetectorWidth'(measure_term) : $signed(
+      product_q[DetectorShift+:DetectorWidth]
+  );
 
 
   assign acc_base = product_first_q ? AccWidth'(0) : acc_q;
@@ -313,7 +430,7 @@ module hek_ffe
         acc_q <= acc_d;
       end
       if (insert) begin
-        data_q <= eq_i.data;
+        data_q <= insert_data;
       end
       out_valid_q <= product_last_q;
       if (product_last_q) begin
@@ -392,7 +509,11 @@ module hek_ffe
   `HEK_ASSERT_KNOWN(a_slicer_known, slicer_i.valid)
   `HEK_ASSERT_KNOWN(a_out_known, {ffe_o.valid, coef_rsp_o.valid})
   `HEK_ASSERT(a_insert_at_word0, insert |-> !pass_q && head_q == '0)
-  `HEK_ASSERT(a_pair_order, insert |-> phase0_waiting_q)
+  `HEK_ASSERT(a_pair_order, pair_in |-> phase0_waiting_q)
+  `HEK_ASSERT(a_one_pair_deferred, pair_in |-> !deferred_q)
+  `HEK_ASSERT(
+      a_detector_fits,
+      insert |=> product_q[PairWidth-1:DetectorShift+DetectorWidth-1] == '0 || product_q[PairWidth-1:DetectorShift+DetectorWidth-1] == '1)
   `HEK_ASSERT(a_err_in_time,
               insert && !ctl_i.converge_start |-> err_count_q != '0 || slicer_i.valid)
   `HEK_ASSERT(a_err_queue_room,
@@ -408,6 +529,8 @@ module hek_ffe
               updating && update_sum[1] < UpdateWidth'(WordMin) |-> tail_word[1] == WordMin)
   `HEK_ASSERT(a_capture_one_cycle, capture |=> !capture)
   `HEK_COVER(c_idle_turn, idle_turn && head_q == '0)
+  `HEK_COVER(c_deferred_pair, insert && deferred_q)
+  `HEK_COVER(c_main_tap_moved, reload && main_tap_move)
   `HEK_COVER(c_capture_in_pass, capture && pass_q)
   `HEK_COVER(c_tap_saturated, updating && tail_word[0] == WordMax)
 

@@ -368,4 +368,13 @@ package hek_pkg;
     return gears.g2.shift;
   endfunction
 
+  // from hek_ffe to hek_timing: the detector product u = (b * (a - c)) >>> 4, or in
+  // master mode a term of the main tap's phase measurement, value plus carry
+  typedef struct packed {
+    logic valid;
+    logic measure;
+    logic carry;
+    logic signed [2*EqWidth-4:0] value;
+  } hek_detector_t;
+
 endpackage

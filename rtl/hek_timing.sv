@@ -1,47 +1,39 @@
 // Phase interpolator steps from firmware requests and from the slave-mode timing loop.
 // A Gardner detector on the equalizer input drives a second-order loop once per symbol,
 // and each 2^(14 + KI_SHIFT) of accumulated phase becomes one step in cycle 2 of the
-// second slot after the symbol's own. The detector product comes from a radix-4 Booth
-// multiplier that takes six cycles, started by the phase-0 sample of the pair.
+// second slot after the symbol's own. hek_ffe forms the detector product on one of its
+// multipliers in the cycle that its pair arrives, and the loop updates in the next cycle.
 module hek_timing
   import hek_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  hek_slot_t    slot_i,
-    input  hek_ctl_t     ctl_i,
-    input  hek_cfg_t     cfg_i,
-    input  hek_cmd_t     cmd_i,
-    // the loop has no use for the DATA flag of a sample
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  hek_rsample_t eq_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic         pi_step_o,
-    output logic         pi_dir_o
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  hek_slot_t     slot_i,
+    input  hek_ctl_t      ctl_i,
+    input  hek_cfg_t      cfg_i,
+    input  hek_cmd_t      cmd_i,
+    input  hek_detector_t detector_i,
+    output hek_sym_t      measure_sign_o,
+    output logic          pi_step_o,
+    output logic          pi_dir_o
 );
 
   `include "hek_assert.svh"
 
-  localparam int unsigned DiffWidth = EqWidth + 1;
-  localparam int unsigned PartialWidth = DiffWidth + 2;
-  localparam int unsigned ProductWidth = DiffWidth + EqWidth;
-  localparam int unsigned BoothSteps = EqWidth / 2;
-  localparam int unsigned CountWidth = $clog2(BoothSteps + 2);
-  localparam int unsigned DetectorShift = 4;
-  localparam int unsigned DetectorWidth = ProductWidth - DetectorShift;
+  localparam int unsigned DetectorWidth = $bits(hek_detector_t) - 3;
   localparam int unsigned IntegWidth = 22;
   localparam int unsigned PaccWidth = 32;
   localparam int unsigned GainMax = 15;
-  localparam int unsigned SumWidth = DetectorWidth + GainMax + 2;
+  localparam int unsigned ShiftedWidth = DetectorWidth + GainMax;
+  localparam int unsigned SumWidth = PaccWidth + 2;
   localparam int unsigned StepExpBase = 14;
   localparam logic DirLater = 1'b0;
   localparam logic DirEarlier = 1'b1;
 
-  typedef logic signed [DiffWidth-1:0] diff_t;
-  typedef logic signed [PartialWidth-1:0] partial_t;
   typedef logic signed [DetectorWidth-1:0] detector_t;
   typedef logic signed [IntegWidth-1:0] integ_t;
   typedef logic signed [PaccWidth-1:0] pacc_t;
+  typedef logic signed [ShiftedWidth-1:0] shifted_t;
   typedef logic signed [SumWidth-1:0] sum_t;
 
   localparam integ_t IntegMax = integ_t'(2 ** (IntegWidth - 1) - 1);
@@ -51,84 +43,11 @@ module hek_timing
 
   logic step_cycle;
   logic slot_end;
-  logic symbol_start;
-
-  assign step_cycle   = slot_i.slot_cycle == 4'(DacCycle);
-  assign slot_end     = slot_i.strobe && slot_i.phase;
-  assign symbol_start = eq_i.valid && !eq_i.phase && ctl_i.role;
-
-  // Detector operands
-  // r[m-1][0] and r[m-1][1] wait here for r[m][0]. The first CONVERGE slot clears them,
-  // which gives the zero samples before m_c.
-  logic signed [EqWidth-1:0] early_q;
-  logic signed [EqWidth-1:0] middle_q;
-
-  always_ff @(posedge clk_i) begin
-    if (ctl_i.converge_start) begin
-      early_q  <= '0;
-      middle_q <= '0;
-    end else if (eq_i.valid) begin
-      if (eq_i.phase) begin
-        middle_q <= eq_i.value;
-      end else begin
-        early_q <= eq_i.value;
-      end
-    end
-  end
-
-  // Booth multiplier
-  // The multiplier bits leave the low word from the bottom as the product bits enter it
-  // from the top, so after six steps {high_q, low_q} holds b * (a - c).
-  logic [CountWidth-1:0] count_q;
-  diff_t multiplicand_q;
-  diff_t high_q;
-  logic [EqWidth-1:0] low_q;
-  logic booth_prev_q;
-  logic booth_step;
   logic loop_update;
-  partial_t partial;
-  partial_t partial_sum;
 
-  assign booth_step  = count_q > CountWidth'(1'b1);
-  assign loop_update = count_q == CountWidth'(1'b1);
-
-  always_comb begin
-    case ({
-      low_q[1:0], booth_prev_q
-    })
-      3'b001, 3'b010: partial = partial_t'(multiplicand_q);
-      3'b011: partial = partial_t'(multiplicand_q) <<< 1;
-      3'b100: partial = -(partial_t'(multiplicand_q) <<< 1);
-      3'b101, 3'b110: partial = -partial_t'(multiplicand_q);
-      default: partial = '0;
-    endcase
-    partial_sum = partial_t'(high_q) + partial;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else if (ctl_i.converge_start) begin
-      count_q <= '0;
-    end else if (symbol_start) begin
-      count_q <= CountWidth'(BoothSteps + 1);
-    end else if (count_q != '0) begin
-      count_q <= count_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (symbol_start) begin
-      multiplicand_q <= diff_t'(early_q) - diff_t'(eq_i.value);
-      high_q <= '0;
-      low_q <= $unsigned(middle_q);
-      booth_prev_q <= 1'b0;
-    end else if (booth_step) begin
-      high_q <= diff_t'(partial_sum >>> 2);
-      low_q <= {partial_sum[1:0], low_q[EqWidth-1:2]};
-      booth_prev_q <= low_q[1];
-    end
-  end
+  assign step_cycle  = slot_i.slot_cycle == 4'(DacCycle);
+  assign slot_end    = slot_i.strobe && slot_i.phase;
+  assign loop_update = detector_i.valid;
 
   // Loop configuration
   // The freeze bit and the gains are taken at the phase-1 strobe that completes the pair,
@@ -154,8 +73,10 @@ module hek_timing
 
   // Loop filter
   logic loop_run;
+  logic measure_run;
   logic loop_fire;
-  logic loop_dir;
+  logic loop_later;
+  logic loop_earlier;
   logic [4:0] step_exp;
   detector_t detector;
   integ_t integ_q;
@@ -163,17 +84,24 @@ module hek_timing
   pacc_t pacc_q;
   pacc_t pacc_d;
   pacc_t pacc_sum;
-  pacc_t threshold;
+  logic [PaccWidth-1:0] step_mask;
+  logic [PaccWidth-1:0] pacc_bits;
+  pacc_t step_adjust;
   logic signed [IntegWidth:0] integ_full;
+  shifted_t shifted;
+  logic shifted_over;
   sum_t pacc_full;
 
-  assign loop_run  = loop_update && ctl_i.role && run_q;
-  assign detector  = $signed({high_q, low_q[EqWidth-1:DetectorShift]});
-  assign step_exp  = 5'(StepExpBase) + 5'(ki_shift_q);
-  assign threshold = $signed(PaccWidth'(1'b1) << step_exp);
+  assign loop_run = loop_update && ctl_i.role && run_q;
+  assign measure_run = detector_i.measure && !ctl_i.role;
+  assign detector = detector_i.value;
+  assign step_exp = 5'(StepExpBase) + 5'(ki_shift_q);
+  // ones from the step bit up, which is -2^(14 + KI_SHIFT)
+  assign step_mask = {PaccWidth{1'b1}} << step_exp;
 
   always_comb begin
-    integ_full = (IntegWidth + 1)'(integ_q) + (IntegWidth + 1)'(detector);
+    integ_full = (IntegWidth + 1)'(integ_q) + (IntegWidth + 1)'(detector)
+        + (IntegWidth + 1)'($signed({1'b0, detector_i.carry}));
     if (integ_full > (IntegWidth + 1)'(IntegMax)) begin
       integ_d = IntegMax;
     end else if (integ_full < (IntegWidth + 1)'(IntegMin)) begin
@@ -182,8 +110,15 @@ module hek_timing
       integ_d = integ_t'(integ_full);
     end
 
-    pacc_full = sum_t'(pacc_q) + (sum_t'(detector) <<< gain_q) + sum_t'(integ_d);
-    if (pacc_full > sum_t'(PaccMax)) begin
+    // A proportional term of 2^32 or more saturates pacc whatever the other two terms
+    // are, so we clip it there and keep the adder at 34 bits.
+    shifted = shifted_t'(detector) <<< gain_q;
+    shifted_over = $unsigned(shifted[ShiftedWidth-1:PaccWidth]) !=
+        {(ShiftedWidth - PaccWidth) {shifted[ShiftedWidth-1]}};
+    pacc_full = sum_t'(pacc_q) + sum_t'(shifted[SumWidth-1:0]) + sum_t'(integ_d);
+    if (shifted_over) begin
+      pacc_sum = shifted[ShiftedWidth-1] ? PaccMin : PaccMax;
+    end else if (pacc_full > sum_t'(PaccMax)) begin
       pacc_sum = PaccMax;
     end else if (pacc_full < sum_t'(PaccMin)) begin
       pacc_sum = PaccMin;
@@ -191,17 +126,20 @@ module hek_timing
       pacc_sum = pacc_t'(pacc_full);
     end
 
-    loop_fire = 1'b0;
-    loop_dir  = DirLater;
-    pacc_d    = pacc_sum;
-    if (pacc_sum >= threshold) begin
-      loop_fire = loop_run;
-      pacc_d    = pacc_sum - threshold;
-    end else if (pacc_sum <= -threshold) begin
-      loop_fire = loop_run;
-      loop_dir  = DirEarlier;
-      pacc_d    = pacc_sum + threshold;
+    // pacc >= 2^e has a one from bit e up, and pacc <= -2^e a zero there or equals -2^e
+    pacc_bits = $unsigned(pacc_sum);
+    loop_later = !pacc_bits[PaccWidth-1] && (pacc_bits & step_mask) != '0;
+    loop_earlier = pacc_bits[PaccWidth-1] && ((~pacc_bits & step_mask) != '0
+        || (pacc_bits & ~step_mask) == '0);
+    if (loop_later) begin
+      step_adjust = $signed(step_mask);
+    end else if (loop_earlier) begin
+      step_adjust = -$signed(step_mask);
+    end else begin
+      step_adjust = '0;
     end
+    pacc_d = pacc_sum + step_adjust;
+    loop_fire = loop_run && (loop_later || loop_earlier);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -211,9 +149,25 @@ module hek_timing
     end else if (ctl_i.converge_start) begin
       integ_q <= '0;
       pacc_q  <= '0;
-    end else if (loop_run) begin
-      integ_q <= integ_d;
-      pacc_q  <= pacc_d;
+    end else begin
+      if (loop_run || measure_run) begin
+        integ_q <= integ_d;
+      end
+      if (loop_run) begin
+        pacc_q <= pacc_d;
+      end
+    end
+  end
+
+  // In master mode the loop never runs, so the integrator sums the main tap measurement
+  // of hek_ffe instead.
+  always_comb begin
+    if (integ_q == '0) begin
+      measure_sign_o = 2'sd0;
+    end else if (integ_q < 0) begin
+      measure_sign_o = -2'sd1;
+    end else begin
+      measure_sign_o = 2'sd1;
     end
   end
 
@@ -242,7 +196,7 @@ module hek_timing
         end
       end
       if (loop_fire) begin
-        loop_dir_q <= loop_dir;
+        loop_dir_q <= loop_earlier ? DirEarlier : DirLater;
       end
     end
   end
@@ -299,33 +253,22 @@ module hek_timing
   `HEK_ASSERT(a_step_one_cycle, pi_step_o |=> !pi_step_o)
   `HEK_ASSERT(a_dir_held, !pi_step_o |=> $stable(pi_dir_o) || pi_step_o)
   `HEK_ASSERT(a_master_fixed, !ctl_i.role |-> !loop_fire)
-  // symbols are nine cycles apart at least, and a step is fired before its slot starts
-  `HEK_ASSERT(a_multiplier_free, symbol_start |-> count_q == '0)
+  // a step is fired before its slot starts
   `HEK_ASSERT(a_loop_step_in_time, loop_fire |-> !loop_wait_q && !loop_armed_q)
 
 `ifndef SYNTHESIS
-  // slot numbers mod 4, to check that the update of pair m uses the configuration of its
-  // own phase-1 strobe and comes in slot m + 1, so its step goes out in slot m + 2
+  // slot numbers mod 4, to check that the update of pair m comes in slot m + 1, after the
+  // configuration was taken at its own phase-1 strobe, so its step goes out in slot m + 2
   logic [1:0] slot_count_q;
-  logic [1:0] strobe_slot_q;
-  logic [1:0] pair_slot_q;
   logic [1:0] snapshot_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_count_q <= '0;
-      strobe_slot_q <= '0;
-      pair_slot_q <= '0;
       snapshot_slot_q <= '0;
     end else begin
       if (slot_i.slot_start) begin
         slot_count_q <= slot_count_q + 1'b1;
-      end
-      if (slot_i.strobe && !slot_i.phase) begin
-        strobe_slot_q <= slot_count_q + 2'(slot_i.slot_start);
-      end
-      if (symbol_start) begin
-        pair_slot_q <= strobe_slot_q;
       end
       if (slot_end) begin
         snapshot_slot_q <= slot_count_q + 2'(slot_i.slot_start);
@@ -333,28 +276,32 @@ module hek_timing
     end
   end
 
-  logic signed [PartialWidth:0] partial_check;
   logic integ_moves_right;
   logic pacc_moves_right;
-  sum_t pacc_delta;
+  logic signed [ShiftedWidth+1:0] pacc_exact;
+  pacc_t threshold;
+  logic pacc_sum_exact;
 
-  assign partial_check = (PartialWidth + 1)'(high_q) + (PartialWidth + 1)'(partial);
-  assign pacc_delta = pacc_full - sum_t'(pacc_q);
+  // the clipped sum against the full-width one, and the steps against the plain threshold
+  assign pacc_exact = (ShiftedWidth + 2)'(pacc_q) + (ShiftedWidth + 2)'(shifted)
+      + (ShiftedWidth + 2)'(integ_d);
+  assign pacc_sum_exact = pacc_exact > (ShiftedWidth + 2)'(PaccMax) ? pacc_sum == PaccMax :
+      pacc_exact < (ShiftedWidth + 2)'(PaccMin) ? pacc_sum == PaccMin :
+      (ShiftedWidth + 2)'(pacc_sum) == pacc_exact;
+  assign threshold = $signed(PaccWidth'(1'b1) << step_exp);
   assign integ_moves_right = (detector < 0 || integ_d >= integ_q) &&
       (detector > 0 || integ_d <= integ_q);
-  assign pacc_moves_right = (pacc_delta < 0 || pacc_sum >= pacc_q) &&
-      (pacc_delta > 0 || pacc_sum <= pacc_q);
+  assign pacc_moves_right = (pacc_exact < (ShiftedWidth + 2)'(pacc_q) || pacc_sum >= pacc_q) &&
+      (pacc_exact > (ShiftedWidth + 2)'(pacc_q) || pacc_sum <= pacc_q);
 `endif
 
   `HEK_ASSERT(a_update_in_slot,
-              loop_update |-> slot_count_q == pair_slot_q + 2'd1 && !slot_i.slot_start)
-  `HEK_ASSERT(a_update_own_config, loop_update |-> snapshot_slot_q == pair_slot_q)
-  `HEK_ASSERT(a_partial_fits, !booth_step || partial_check == (PartialWidth + 1)'(partial_sum))
+              loop_run |-> slot_count_q == snapshot_slot_q + 2'd1 && !slot_i.slot_start)
   `HEK_ASSERT(a_integ_saturates, !loop_run || integ_moves_right)
   `HEK_ASSERT(a_pacc_saturates, !loop_run || pacc_moves_right)
-  `HEK_ASSERT(
-      a_pacc_full_fits,
-      !loop_run || (pacc_full < (sum_t'(1) <<< (SumWidth - 2)) && pacc_full >= -(sum_t'(1) <<< (SumWidth - 2))))
+  `HEK_ASSERT(a_pacc_clip_exact, !loop_run || pacc_sum_exact)
+  `HEK_ASSERT(a_step_later, !loop_run || loop_later == (pacc_sum >= threshold))
+  `HEK_ASSERT(a_step_earlier, !loop_run || loop_earlier == (pacc_sum <= -threshold))
   `HEK_COVER(c_loop_step, pi_step_o && !armed_q)
   `HEK_COVER(c_loop_step_lost, step_cycle && armed_q && loop_armed_q)
   `HEK_COVER(c_integ_saturates, loop_run && (integ_d == IntegMax || integ_d == IntegMin))

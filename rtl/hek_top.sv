@@ -55,6 +55,9 @@ hek_cfg_t cfg;
   hek_energy_t energy;
   hek_dc_seed_t dc_seed;
   hek_ffe_out_t ffe_out;
+  hek_detector_t detector;
+  logic [GearAgeWidth-1:0] eq_age;
+  hek_sym_t measure_sign;
   hek_slicer_t slicer;
   hek_eq_status_t eq_status;
   hek_ec_status_t ec_status;
@@ -138,15 +141,18 @@ hek_cfg_t cfg;
   );
 
   hek_ffe u_ffe (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .ctl_i     (ctl),
-      .cfg_i     (cfg),
-      .eq_i      (eq_in),
-      .slicer_i  (slicer),
-      .coef_req_i(coef_req),
-      .ffe_o     (ffe_out),
-      .coef_rsp_o(ffe_coef)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctl_i         (ctl),
+      .cfg_i         (cfg),
+      .eq_i          (eq_in),
+      .slicer_i      (slicer),
+      .coef_req_i    (coef_req),
+      .ffe_o         (ffe_out),
+      .detector_o    (detector),
+      .age_o         (eq_age),
+      .measure_sign_i(measure_sign),
+      .coef_rsp_o    (ffe_coef)
   );
 
   hek_dfe u_dfe (
@@ -156,6 +162,7 @@ hek_cfg_t cfg;
       .ctl_i          (ctl),
       .cfg_i          (cfg),
       .ffe_i          (ffe_out),
+      .ffe_age_i      (eq_age),
       .coef_req_i     (coef_req),
       .slicer_o       (slicer),
       .eq_status_o    (eq_status),
@@ -166,15 +173,16 @@ hek_cfg_t cfg;
   );
 
   hek_timing u_timing (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .slot_i   (slot),
-      .ctl_i    (ctl),
-      .cfg_i    (cfg),
-      .cmd_i    (cmd),
-      .eq_i     (eq_in),
-      .pi_step_o(pi_step_o),
-      .pi_dir_o (pi_dir_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slot_i        (slot),
+      .ctl_i         (ctl),
+      .cfg_i         (cfg),
+      .cmd_i         (cmd),
+      .detector_i    (detector),
+      .measure_sign_o(measure_sign),
+      .pi_step_o     (pi_step_o),
+      .pi_dir_o      (pi_dir_o)
   );
 
   hek_regs u_regs (

@@ -12,6 +12,7 @@ module hek_dfe_tb;
   localparam int StoppedBound = 16;
   localparam int DrainCycles = 12;
   localparam int SlaveHold = 1024;
+  localparam int MasterHold = 64;
 
   // clock and reset
   logic clk;
@@ -27,6 +28,7 @@ module hek_dfe_tb;
   hek_ctl_t ctl;
   hek_cfg_t cfg;
   hek_ffe_out_t ffe;
+  logic [GearAgeWidth-1:0] ffe_age;
   hek_coef_req_t coef_req;
   hek_slicer_t slicer;
   hek_eq_status_t eq_status;
@@ -42,6 +44,7 @@ module hek_dfe_tb;
       .ctl_i          (ctl),
       .cfg_i          (cfg),
       .ffe_i          (ffe),
+      .ffe_age_i      (ffe_age),
       .coef_req_i     (coef_req),
       .slicer_o       (slicer),
       .eq_status_o    (eq_status),
@@ -107,7 +110,7 @@ module hek_dfe_tb;
     bit act_active;
     longint saturations;
     longint q_saturations;
-    bit slave;  // in slave mode the errors of the first 1024 symbols make no update
+    bit slave;  // the errors of the first 1024 (slave) or 64 (master) symbols make no update
     longint held;
 
     static function int sat(longint value, int bits);
@@ -152,7 +155,7 @@ module hek_dfe_tb;
     // the update driven by err[k], with the configuration in force for it
     function void apply_update(ref int taps[1:NumTaps], input int k);
       int step;
-      if (k < 0 || cfg_of[k+1].freeze || (slave && k < SlaveHold)) return;
+      if (k < 0 || cfg_of[k+1].freeze || k < (slave ? SlaveHold : MasterHold)) return;
       step = gear_step(cfg_of[k+1].gears, k);
       for (int i = 1; i <= NumTaps; i++) begin
         int next = sat(longint'(taps[i]) + sgn(err_of[k]) * hist(k - i) * step, 16);
@@ -291,6 +294,8 @@ module hek_dfe_tb;
     ffe.valid = 1'b1;
     ffe.data = data_pairs;
     ffe.value = 14'(z);
+    // the FFE has finished the pass of this symbol and counts it
+    ffe_age = GearAgeWidth'(model.age + 1);
     x.cycle = cyc + 1;
     x.s = model.symbol(z, ucfg, int'(cfg.act_min), int'(cfg.data_thr), int'(cfg.loss_thr));
     x.data = data_pairs;
@@ -455,6 +460,7 @@ module hek_dfe_tb;
     ctl.converge_start = 1'b1;
     ctl.role = role_next;
     model.start(role_next);
+    ffe_age = '0;
     slot.slot_start = 1'b1;
     slot_starts.delete();
     decision_waiting = 0;
@@ -515,6 +521,7 @@ module hek_dfe_tb;
     rst_n = 1'b1;
     drive_idle();
     model.start(ctl.role);
+    ffe_age = '0;
     last_symbol_cycle = -100;
     // a readback in the first cycle after reset sees the taps zeroed by the clear pass
     request_readback(rand_range(0, NumTaps - 1), BankDfe);
@@ -542,6 +549,7 @@ module hek_dfe_tb;
     drive_idle();
     role_next = 1'b0;
     model.start(1'b0);
+    ffe_age = '0;
     last_symbol_cycle = -100;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);

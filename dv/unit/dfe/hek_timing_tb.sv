@@ -21,20 +21,22 @@ module hek_timing_tb;
   hek_ctl_t ctl;
   hek_cfg_t cfg;
   hek_cmd_t cmd;
-  hek_rsample_t eq;
+  hek_detector_t detector;
+  hek_sym_t measure_sign;
   logic pi_step;
   logic pi_dir;
 
   hek_timing dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .slot_i   (slot),
-      .ctl_i    (ctl),
-      .cfg_i    (cfg),
-      .cmd_i    (cmd),
-      .eq_i     (eq),
-      .pi_step_o(pi_step),
-      .pi_dir_o (pi_dir)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .slot_i    (slot),
+      .ctl_i     (ctl),
+      .cfg_i     (cfg),
+      .cmd_i     (cmd),
+      .detector_i(detector),
+      .measure_sign_o(measure_sign),
+      .pi_step_o (pi_step),
+      .pi_dir_o  (pi_dir)
   );
 
   // Checking and random numbers
@@ -79,6 +81,7 @@ module hek_timing_tb;
 
   longint r0[longint];
   longint r1[longint];
+  longint u_of[longint];
   bit pair_eq[longint];
   int loop_due[longint];  // slot -> direction
   longint first_slot;  // m_c
@@ -95,6 +98,11 @@ module hek_timing_tb;
   longint state_checks;
   longint exact_steps;
 
+  // master mode: the integrator sums the FFE's main tap measurement instead
+  bit measure_on;
+  longint measure_sum;
+  longint measure_terms;
+
   function automatic longint r_at(longint n, int p);
     if (n < first_slot) return 0;
     return p == 0 ? r0[n] : r1[n];
@@ -110,6 +118,7 @@ module hek_timing_tb;
     longint c = r_at(m, 0);
     longint u = (b * (a - c)) >>> 4;
     longint sum;
+    u_of[m] = u;
     if (!ctl.role) return;
     if (cfg.timing_freeze) begin
       frozen_symbols++;
@@ -134,16 +143,15 @@ module hek_timing_tb;
     end
   endfunction
 
-  // Slot and sample stimulus
-  // Slots last 9 to 11 cycles, or longer while the strobes pause. The phase-0 sample of
-  // pair n reaches the equalizer input 9 or 10 cycles after slot n starts, or 3 cycles
-  // after its strobe if that is later, and the phase-1 sample 3 or 4 cycles after its
-  // strobe, as the front end delivers them.
+  // Slot and detector stimulus
+  // Slots last 9 to 11 cycles, or longer while the strobes pause. The phase-1 sample of
+  // pair n reaches the equalizer 3 or 4 cycles after its strobe, as the front end
+  // delivers it, and the FFE hands over the detector product of symbol n a cycle later.
 
   typedef struct {
     longint cycle;
     bit phase;
-    int value;
+    longint value;
   } eq_event_t;
 
   eq_event_t eq_queue[$];
@@ -203,7 +211,7 @@ module hek_timing_tb;
     eq_event_t e;
     e.cycle = at;
     e.phase = phase;
-    e.value = int'(value);
+    e.value = value;
     eq_queue.push_back(e);
   endfunction
 
@@ -216,7 +224,7 @@ module hek_timing_tb;
     @(negedge clk);
     cyc++;
     cmd = '0;
-    eq = '0;
+    detector = '0;
     slot.strobe = 1'b0;
     slot.phase = 1'b0;
     ctl.converge_start = 1'b0;
@@ -231,7 +239,8 @@ module hek_timing_tb;
       slot_start_cycle = cyc;
       slot_len = rand_range(9, 11);
       // the loop words hold the update of symbol n - 2 and none later
-      if (rst_n && integ_after.exists(slot_index - 2) && slot_index - 2 >= first_slot) begin
+      if (rst_n && ctl.role && integ_after.exists(slot_index - 2) && slot_index - 2 >= first_slot)
+          begin
         check(
             longint'(dut.integ_q) == integ_after[slot_index-2] &&
                   longint'(dut.pacc_q) == pacc_after[slot_index-2],
@@ -261,12 +270,7 @@ module hek_timing_tb;
       pair_eq[slot_index] = ctl.phase == PhConverge || ctl.phase == PhData;
       make_pair(slot_index);
       if (pair_eq.exists(slot_index - 1) && pair_eq[slot_index-1]) begin
-        push_event(cyc + rand_range(2, 3), 1'b1, r1[slot_index-1]);
-      end
-      if (pair_eq[slot_index]) begin
-        longint at = cyc + rand_range(9, 10);
-        if (at < cyc + strobe0_pos + 3) at = cyc + strobe0_pos + 3;
-        push_event(at, 1'b0, r0[slot_index]);
+        push_event(cyc + rand_range(3, 4), 1'b1, u_of[slot_index-1]);
       end
     end else begin
       slot_pos++;
@@ -287,14 +291,18 @@ module hek_timing_tb;
       end
     end
 
-    // equalizer input
+    // detector product
     check(eq_queue.size() == 0 || eq_queue[0].cycle >= cyc, "stimulus out of order");
     if (eq_queue.size() > 0 && eq_queue[0].cycle == cyc) begin
       eq_event_t e = eq_queue.pop_front();
-      eq.valid = 1'b1;
-      eq.phase = e.phase;
-      eq.data  = ctl.phase == PhData;
-      eq.value = EqWidth'(e.value);
+      detector.valid = 1'b1;
+      detector.value = $bits(detector.value)'(e.value);
+    end else if (measure_on && rand_range(0, 4) == 0) begin
+      longint term = rand_range(-2048, 2047);
+      detector.measure = 1'b1;
+      detector.carry = rand_range(0, 1) == 1;
+      detector.value = $bits(detector.value)'(term);
+      measure_terms++;
     end
 
     // firmware request
@@ -305,9 +313,17 @@ module hek_timing_tb;
     if (manual) manual_steps++;
 
     // expected output in this cycle
+    #1;
+    // in slave mode the sign follows the loop's own integrator and nobody reads it
+    if (!ctl.role && !ctl.converge_start)
+      check(measure_sign == 2'((measure_sum > 0) - (measure_sum < 0)), $sformatf(
+            "measure sign %0d with a sum of %0d", measure_sign, measure_sum));
+    if (ctl.converge_start) measure_sum = 0;
+    else if (detector.measure && !ctl.role) begin
+      measure_sum += longint'(detector.value) + longint'(detector.carry);
+    end
     expect_step = (due || loop_now) && slot_pos == StepCycle;
     expect_dir  = due ? due_dir : loop_now_dir;
-    #1;
     check(pi_step == expect_step, $sformatf(
           "step %0b, expected %0b (manual %0b, loop %0b)", pi_step, expect_step, due, loop_now));
     if (pi_step && expect_step) begin
@@ -384,6 +400,7 @@ module hek_timing_tb;
     dir_now = 0;
     integ = 0;
     pacc = 0;
+    measure_sum = 0;
   endtask
 
   initial begin
@@ -400,7 +417,7 @@ module hek_timing_tb;
     role_next = 1'b0;
     phase_next = PhIdle;
     cmd = '0;
-    eq = '0;
+    detector = '0;
     slot = '0;
     slot_index = -1;
     slot_pos = 0;
@@ -414,12 +431,16 @@ module hek_timing_tb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // master mode: manual steps only, with the loop's input running
+    // master mode: manual steps only, with the loop's input running and the main tap
+    // measurement summed in the integrator
     manual_permille = 30;
     beta = 500;
     converge(1'b0);
+    measure_on = 1;
+    run(600);
+    measure_on = 0;
     phase_next = PhData;
-    run(3000);
+    run(2400);
     manual_permille = 300;
     run(1000);
 
@@ -505,6 +526,7 @@ module hek_timing_tb;
         ));
     check(manual_steps > 100 && state_checks > 3000, "manual requests and loop words seen");
     check(exact_steps >= 2, "steps from a pacc exactly on the threshold");
+    check(measure_terms > 50, "main tap measurement terms");
     check(integ_high > 0 && integ_low > 0 && pacc_saturated > 0 && frozen_symbols > 0,
           "integrator, accumulator and freeze reached");
     $display(

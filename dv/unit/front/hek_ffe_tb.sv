@@ -8,6 +8,7 @@ module hek_ffe_tb;
   localparam int unsigned RunningBound = 2 * (PairGapMax + 1);
   localparam int unsigned StoppedBound = 20;
   localparam int SlaveHold = 1024;
+  localparam int MasterHold = 64;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -17,6 +18,9 @@ module hek_ffe_tb;
   hek_slicer_t slicer;
   hek_coef_req_t coef_req;
   hek_ffe_out_t ffe_out;
+  hek_detector_t detector;
+  logic [GearAgeWidth-1:0] age;
+  hek_sym_t measure_sign;
   hek_coef_rsp_t coef_rsp;
 
   hek_ffe u_dut (
@@ -28,6 +32,9 @@ module hek_ffe_tb;
       .slicer_i  (slicer),
       .coef_req_i(coef_req),
       .ffe_o     (ffe_out),
+      .detector_o(detector),
+      .age_o     (age),
+      .measure_sign_i(measure_sign),
       .coef_rsp_o(coef_rsp)
   );
 
@@ -56,6 +63,14 @@ module hek_ffe_tb;
   int updates_after_hold = 0;
   longint cycle = 0;
   longint insert_cycle = 0;
+  int run_main_tap;
+  int detectors_seen;
+  int checked_detectors = 0;
+  int main_tap_moves = 0;
+  int main_tap_kept = 0;
+  int deferred_pairs = 0;
+  bit phase0_weak = 1'b0;
+  bit phase1_strong = 1'b0;
 
   always @(posedge clk) cycle++;
 
@@ -101,16 +116,37 @@ module hek_ffe_tb;
     return sat(sum >>> 12, FfeOutWidth);
   endfunction
 
-  // in slave mode the errors of the first 1024 symbols make no update
-  function automatic bit slave_held(int k);
-    return slave_run && k < SlaveHold;
+  // the errors of the first 1024 symbols in slave mode, or of the first 64 in master
+  // mode, make no update
+  function automatic bit held(int k);
+    return k < (slave_run ? SlaveHold : MasterHold);
+  endfunction
+
+  // master mode: the main tap moves to the stronger phase over the first 64 pairs
+  function automatic int reloaded_main_tap();
+    longint strength[2] = '{0, 0};
+    int main_phase = 1 - run_main_tap % 2;
+    for (int n = 0; n < MasterHold; n++) begin
+      strength[0] += absval(r_hist[n][0]);
+      strength[1] += absval(r_hist[n][1]);
+    end
+    if (strength[1-main_phase] > strength[main_phase]) begin
+      return run_main_tap == NumFfeTaps - 1 ? run_main_tap - 1 : run_main_tap + 1;
+    end
+    return run_main_tap;
+  endfunction
+
+  function automatic longint detector_of(int m);
+    longint a = m > 0 ? r_hist[m-1][0] : 0;
+    longint b = m > 0 ? r_hist[m-1][1] : 0;
+    return (b * (a - r_hist[m][0])) >>> 4;
   endfunction
 
   // the words after the update driven by err[k]
   function automatic void updated_taps(int k, ref longint next[NumFfeTaps]);
     int shift = gear_of(gears_hist[k+2], longint'(k));
     for (int i = 0; i < NumFfeTaps; i++) begin
-      if (k >= 0 && !freeze_hist[k+2] && !slave_held(k)) begin
+      if (k >= 0 && !freeze_hist[k+2] && !held(k)) begin
         next[i] = sat(
             next[i] - sign_of(
                 err_hist[k]
@@ -164,7 +200,19 @@ module hek_ffe_tb;
         $error("z with no symbol driven");
         errors++;
       end else begin
+        if (m == MasterHold && !slave_run) begin
+          int moved;
+          moved = reloaded_main_tap();
+          if (moved != run_main_tap) main_tap_moves++;
+          else main_tap_kept++;
+          start_values(moved);
+        end
         want = expected_z(m);
+        // the DFE takes m + 1 - m_c from here as its symbol count
+        if (age != GearAgeWidth'(m + 1)) begin
+          $error("symbol count %0d at z[%0d]", age, m);
+          errors++;
+        end
         if (want == 8191 || want == -8192) saturated_z++;
         checked_z++;
         if (longint'(ffe_out.value) != want || ffe_out.data != data_hist[m]) begin
@@ -174,7 +222,7 @@ module hek_ffe_tb;
         end
         next = taps;
         updated_taps(m - 2, next);
-        if (m >= 2 && slave_held(m - 2) && err_hist[m-2] != 0) held_updates++;
+        if (m >= 2 && slave_run && held(m - 2) && err_hist[m-2] != 0) held_updates++;
         for (int i = 0; i < NumFfeTaps; i++) begin
           if (next[i] != taps[i]) updates++;
           if (next[i] != taps[i] && slave_run) updates_after_hold++;
@@ -191,6 +239,60 @@ module hek_ffe_tb;
     end
   end
 
+  // The timing loop's integrator sums the measurement terms in master mode. We stand in
+  // for it and check each term against its sample.
+  longint measure_sum = 0;
+  int measure_terms = 0;
+
+  assign measure_sign = measure_sum > 0 ? 2'sd1 : measure_sum < 0 ? -2'sd1 : 2'sd0;
+
+  always @(posedge clk) begin
+    if (ctl.converge_start) measure_sum <= 0;
+    else if (rst_ni && detector.measure)
+      measure_sum <= measure_sum + longint'(detector.value) + longint'(detector.carry);
+  end
+
+  always @(negedge clk) begin
+    if (rst_ni && monitor_on) begin
+      bit want_measure;
+      want_measure = eq.valid && !slave_run && symbols_driven < MasterHold
+          && !ctl.converge_start;
+      if (detector.measure != want_measure) begin
+        $error("measure flag %0b, want %0b)", detector.measure, want_measure);
+        errors++;
+      end else if (want_measure) begin
+        longint magnitude;
+        magnitude = absval(longint'(eq.value));
+        if (longint'(detector.value) + longint'(detector.carry)
+            != (eq.phase ? magnitude : -magnitude)) begin
+          $error("measure term %0d for sample %0d of phase %0b", detector.value, eq.value,
+                 eq.phase);
+          errors++;
+        end
+        measure_terms++;
+      end
+    end
+  end
+
+  // the timing detector product, a cycle after each pair starts its pass
+  always @(negedge clk) begin
+    if (rst_ni && monitor_on && detector.valid) begin
+      longint want;
+      want = detector_of(detectors_seen);
+      if (detectors_seen >= symbols_driven) begin
+        $error("detector product with no symbol driven");
+        errors++;
+      end else if (!(!slave_run && detectors_seen < MasterHold - 1)
+                   && longint'(detector.value) != want) begin
+        // the measurement takes the value field in master mode, where the loop is idle
+        $error("detector of symbol %0d: got %0d, want %0d", detectors_seen, detector.value, want);
+        errors++;
+      end
+      checked_detectors++;
+      detectors_seen++;
+    end
+  end
+
   // drive the symbols of one run
   task automatic drive_symbols(int count, bit data, int stop_after);
     for (int k = 0; k < count; k++) begin
@@ -202,8 +304,9 @@ module hek_ffe_tb;
       r_hist[m][1] = rand_range(-2048, 2047);
       if (err_mode_const) begin
         r_hist[m][0] = rand_range(1500, 2047);
-        r_hist[m][1] = rand_range(-2048, -1500);
+        r_hist[m][1] = rand_range(-2048, -1800);
       end
+      if (phase0_weak) r_hist[m][0] = r_hist[m][0] / 2;
       data_hist[m] = data;
       // configuration changes land between passes
       if (!err_mode_const && $urandom_range(40) == 0) cfg.ffe_freeze = !cfg.ffe_freeze;
@@ -232,6 +335,36 @@ module hek_ffe_tb;
       eq.value = 'x;
       if (k == stop_after) break;
     end
+  endtask
+
+  // a pair closing 4 to 6 cycles after the one before, as in a slot cut short by an extra
+  // strobe, which has to wait for the running pass
+  task automatic drive_cut_pair(bit data);
+    int m = symbols_driven;
+    int spacing = 4 + int'($urandom_range(2));
+    r_hist[m][0] = rand_range(-2048, 2047);
+    r_hist[m][1] = rand_range(-2048, 2047);
+    data_hist[m] = data;
+    freeze_hist[m] = cfg.ffe_freeze;
+    gears_hist[m] = cfg.ffe_gears;
+    repeat (spacing - 2) @(posedge clk);
+    #1;
+    eq.valid = 1'b1;
+    eq.phase = 1'b0;
+    eq.data  = data;
+    eq.value = EqWidth'(r_hist[m][0]);
+    @(posedge clk);
+    #1;
+    eq.valid = 1'b1;
+    eq.phase = 1'b1;
+    eq.value = EqWidth'(r_hist[m][1]);
+    @(posedge clk);
+    #1;
+    symbols_driven++;
+    insert_cycle = cycle + PassCycles - spacing + 1;
+    deferred_pairs++;
+    eq.valid = 1'b0;
+    eq.value = 'x;
   endtask
 
   // readback of one word, checked against the reference at the capture
@@ -265,7 +398,13 @@ module hek_ffe_tb;
     done = symbols_driven - symbols_seen;
     if (done > 0 && cycle - insert_cycle < PassCycles) done--;
     next = taps;
-    for (int k = 0; k < done; k++) updated_taps(symbols_seen + k - 2, next);
+    for (int k = 0; k < done; k++) begin
+      updated_taps(symbols_seen + k - 2, next);
+      if (symbols_seen + k == MasterHold - 1 && !slave_run) begin
+        int moved = reloaded_main_tap();
+        for (int i = 0; i < NumFfeTaps; i++) next[i] = i == moved ? (longint'(1) <<< 18) : 0;
+      end
+    end
     old_value = next[index];
     checked_reads++;
     if (waited > bound) begin
@@ -287,6 +426,7 @@ module hek_ffe_tb;
     cfg.ffe_main = 4'(main_tap);
     ctl.phase = PhConverge;
     ctl.converge_start = 1'b1;
+    run_main_tap = main_tap;
     start_values(main_tap);
     @(posedge clk);
     #1;
@@ -296,6 +436,7 @@ module hek_ffe_tb;
     // symbols of this run are numbered from zero
     symbols_driven = 0;
     symbols_seen   = 0;
+    detectors_seen = 0;
   endtask
 
   task automatic reset_all();
@@ -341,6 +482,7 @@ module hek_ffe_tb;
         read_tap(int'($urandom_range(NumFfeTaps - 1)), RunningBound);
       end
     join
+    drive_cut_pair(1'b0);
     stop_and_read();
     drive_symbols(300, 1'b1, -1);
     repeat (30) @(posedge clk);
@@ -354,7 +496,7 @@ module hek_ffe_tb;
     };
     cfg.ffe_freeze = 1'b0;
     err_mode_const = 1'b1;
-    converge(int'($urandom_range(NumFfeTaps - 1)));
+    converge(2 * int'($urandom_range(NumFfeTaps / 2 - 1)));
     drive_symbols(700, 1'b0, -1);
     err_mode_const = 1'b0;
     drive_symbols(50, 1'b1, 30);
@@ -370,8 +512,11 @@ module hek_ffe_tb;
         g1: '{dur: 4'd5, shift: 4'd5},
         g2: '{dur: 4'd0, shift: 4'd9}
     };
-    converge(int'($urandom_range(NumFfeTaps - 1)));
+    phase0_weak = 1'b1;
+    converge(NumFfeTaps - 1);
     drive_symbols(400, 1'b1, -1);
+    drive_cut_pair(1'b1);
+    phase0_weak = 1'b0;
     repeat (30) @(posedge clk);
     stop_and_read();
 
@@ -394,7 +539,9 @@ module hek_ffe_tb;
       errors++;
     end
     if (saturated_high == 0 || saturated_low == 0 || saturated_z == 0 || checked_reads < 25
-        || updates == 0 || held_updates < 500 || updates_after_hold == 0) begin
+        || updates == 0 || held_updates < 500 || updates_after_hold == 0 || main_tap_moves == 0
+        || main_tap_kept == 0 || deferred_pairs < 2 || checked_detectors < 2000
+        || measure_terms < 3 * 2 * MasterHold) begin
       $error(
           "too little covered: %0d and %0d taps saturated, %0d z saturated, %0d reads, %0d updates",
           saturated_high, saturated_low, saturated_z, checked_reads, updates);
@@ -405,6 +552,8 @@ module hek_ffe_tb;
         checked_z, checked_reads, updates, saturated_high, saturated_low, saturated_z);
     $display("hek_ffe_tb: slave mode, %0d errors held, %0d tap changes after the hold",
              held_updates, updates_after_hold);
+    $display("hek_ffe_tb: master mode, main tap moved %0d and kept %0d times; %0d detector products, %0d deferred pairs",
+             main_tap_moves, main_tap_kept, checked_detectors, deferred_pairs);
     if (errors == 0) $display("hek_ffe_tb: PASS");
     else $fatal(1, "hek_ffe_tb: FAIL with %0d errors", errors);
     $finish;
