@@ -28,7 +28,7 @@ module hek_ffe
   localparam int unsigned HeadWidth = $clog2(BankWords);
   localparam int unsigned TapIndexWidth = $clog2(NumFfeTaps);
   localparam int unsigned LmsLag = 2;
-  localparam int unsigned SlaveHoldSymbols = 1024;
+  localparam int unsigned HoldSymbols = 1024;
   localparam int unsigned DetectorShift = 4;
   localparam int unsigned AgeLowWidth = $clog2(ActivityWindow);
   localparam int unsigned DetectorWidth = $bits(hek_detector_t) - 3;
@@ -167,8 +167,8 @@ module hek_ffe
   logic lms_hold;
 
   assign lms_age = age_q - GearAgeWidth'(LmsLag);
-  assign lms_hold = ctl_i.role ? age_q < GearAgeWidth'(SlaveHoldSymbols + LmsLag) :
-      age_q < GearAgeWidth'(MasterMeasurePairs + LmsLag);
+  // the errors of the first 1024 symbols leave the taps alone
+  assign lms_hold = age_q < GearAgeWidth'(HoldSymbols + LmsLag);
   assign multiply_live = age_q >= GearAgeWidth'(head_q);
   assign update_live = age_q >= GearAgeWidth'(head_q) + GearAgeWidth'(LmsLag);
 
@@ -282,9 +282,9 @@ module hek_ffe
   end
 
   // main tap phase in master mode
-  // Over the first 64 pairs every sample goes to the timing loop, whose integrator is
+  // Over the first 256 pairs every sample goes to the timing loop, whose integrator is
   // idle in master mode and sums abs(r) of phase 1 minus that of phase 0. The main tap
-  // moves when the other phase is the stronger one, and the pass of z[m_c + 64] reads
+  // moves when the other phase is the stronger one, and the pass of z[m_c + 256] reads
   // the new start values.
   logic measure_q;
   logic measure_negate;

@@ -11,8 +11,7 @@ module hek_dfe_tb;
   localparam int RunningBound = 18;
   localparam int StoppedBound = 16;
   localparam int DrainCycles = 12;
-  localparam int SlaveHold = 1024;
-  localparam int MasterHold = 64;
+  localparam int Hold = 1024;
 
   // clock and reset
   logic clk;
@@ -110,7 +109,7 @@ module hek_dfe_tb;
     bit act_active;
     longint saturations;
     longint q_saturations;
-    bit slave;  // the errors of the first 1024 (slave) or 64 (master) symbols make no update
+    bit slave;
     longint held;
 
     static function int sat(longint value, int bits);
@@ -155,7 +154,8 @@ module hek_dfe_tb;
     // the update driven by err[k], with the configuration in force for it
     function void apply_update(ref int taps[1:NumTaps], input int k);
       int step;
-      if (k < 0 || cfg_of[k+1].freeze || k < (slave ? SlaveHold : MasterHold)) return;
+      // the errors of the first 1024 symbols make no update
+      if (k < 0 || cfg_of[k+1].freeze || k < Hold) return;
       step = gear_step(cfg_of[k+1].gears, k);
       for (int i = 1; i <= NumTaps; i++) begin
         int next = sat(longint'(taps[i]) + sgn(err_of[k]) * hist(k - i) * step, 16);
@@ -195,7 +195,7 @@ module hek_dfe_tb;
       s.mse  = mse;
       s.good = (mse < data_thr) && act_active;
       s.loss = (mse > loss_thr) || (window_end && !act_active);
-      if (slave && age >= 2 && age - 2 < SlaveHold && err_of[age-2] != 0) held++;
+      if (slave && age >= 2 && age - 2 < Hold && err_of[age-2] != 0) held++;
       apply_update(b, age - 2);
       age++;
       return s;
