@@ -358,9 +358,21 @@ module hek_ffe
   logic signed [EqWidth-1:0] detector_extra;
   logic signed [PairWidth-1:0] product_q;
   logic detector_valid_q;
+  logic detector_live_q;
 
-  // r[m_c - 1] reads as zero
-  assign detector_b = history_q[0][LmsLag] & $signed({EqWidth{age_q != '0}});
+  // r[m_c - 1] reads as zero. The flag is a flop rather than a compare of age_q, which
+  // would sit in front of the multipliers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detector_live_q <= 1'b0;
+    end else if (ctl_i.converge_start) begin
+      detector_live_q <= 1'b0;
+    end else if (pass_end) begin
+      detector_live_q <= 1'b1;
+    end
+  end
+
+  assign detector_b = history_q[0][LmsLag] & $signed({EqWidth{detector_live_q}});
 
   always_comb begin
     coef[0] = $signed(head_word[0][FfeWordWidth-1-:FfeCoefWidth]);
@@ -511,6 +523,7 @@ module hek_ffe
   `HEK_ASSERT(a_insert_at_word0, insert |-> !pass_q && head_q == '0)
   `HEK_ASSERT(a_pair_order, pair_in |-> phase0_waiting_q)
   `HEK_ASSERT(a_one_pair_deferred, pair_in |-> !deferred_q)
+  `HEK_ASSERT(a_detector_live, detector_live_q == (age_q != '0))
   `HEK_ASSERT(
       a_detector_fits,
       insert |=> product_q[PairWidth-1:DetectorShift+DetectorWidth-1] == '0 || product_q[PairWidth-1:DetectorShift+DetectorWidth-1] == '1)
