@@ -282,31 +282,36 @@ module hek_ffe
   end
 
   // main tap phase in master mode
-  // Over the first 256 pairs every sample goes to the timing loop, whose integrator is
-  // idle in master mode and sums abs(r) of phase 1 minus that of phase 0. The main tap
-  // moves when the other phase is the stronger one, and the pass of z[m_c + 256] reads
-  // the new start values.
+  // Over the last 256 pairs of the hold (m_c + 768 to m_c + 1023) every sample goes to
+  // the timing loop, whose integrator is idle in master mode and sums abs(r) of phase 1
+  // minus that of phase 0. The main tap moves when the other phase is the stronger one,
+  // and the pass of z[m_c + 1024] reads the new start values.
+  localparam int unsigned MeasureLast = MasterMeasureFirst + MasterMeasurePairs - 1;
+
   logic measure_q;
   logic measure_negate;
   logic signed [EqWidth-1:0] measure_term;
-  logic measure_last;
+  logic measure_open;
+  logic measure_close;
 
-  assign measure_last = insert && age_q == GearAgeWidth'(MasterMeasurePairs - 1);
+  // the window opens after the insert of the pair before it, whose samples are all in
+  assign measure_open = insert && age_q == GearAgeWidth'(MasterMeasureFirst - 1);
+  assign measure_close = insert && age_q == GearAgeWidth'(MeasureLast);
   // +abs for phase 1, -abs for phase 0, sent as the ones' complement and a carry so that
   // no incrementer sits in the path to the integrator
   assign measure_negate = eq_i.phase == eq_i.value[EqWidth-1];
   assign measure_term = eq_i.value ^ $signed({EqWidth{measure_negate}});
-  assign reload = !ctl_i.role && pass_end && age_q == GearAgeWidth'(MasterMeasurePairs - 1);
+  assign reload = !ctl_i.role && pass_end && age_q == GearAgeWidth'(MeasureLast);
   // an even main tap sits on phase 1
   assign main_tap_move = main_tap_q[0] ? measure_sign_i == 2'sd1 : measure_sign_i == -2'sd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       measure_q <= 1'b0;
-    end else if (ctl_i.converge_start) begin
-      measure_q <= !ctl_i.role;
-    end else if (measure_last) begin
+    end else if (ctl_i.converge_start || measure_close) begin
       measure_q <= 1'b0;
+    end else if (measure_open) begin
+      measure_q <= !ctl_i.role;
     end
   end
 

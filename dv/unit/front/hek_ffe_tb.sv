@@ -8,7 +8,9 @@ module hek_ffe_tb;
   localparam int unsigned RunningBound = 2 * (PairGapMax + 1);
   localparam int unsigned StoppedBound = 20;
   localparam int Hold = 1024;
+  localparam int MeasureFirst = 768;
   localparam int MeasurePairs = 256;
+  localparam int MeasureEnd = MeasureFirst + MeasurePairs;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -121,11 +123,11 @@ module hek_ffe_tb;
     return k < Hold;
   endfunction
 
-  // master mode: the main tap moves to the stronger phase over the first 256 pairs
+  // master mode: the main tap moves to the stronger phase over pairs 768 to 1023
   function automatic int reloaded_main_tap();
     longint strength[2] = '{0, 0};
     int main_phase = 1 - run_main_tap % 2;
-    for (int n = 0; n < MeasurePairs; n++) begin
+    for (int n = MeasureFirst; n < MeasureEnd; n++) begin
       strength[0] += absval(r_hist[n][0]);
       strength[1] += absval(r_hist[n][1]);
     end
@@ -199,7 +201,7 @@ module hek_ffe_tb;
         $error("z with no symbol driven");
         errors++;
       end else begin
-        if (m == MeasurePairs && !slave_run) begin
+        if (m == MeasureEnd && !slave_run) begin
           int moved;
           moved = reloaded_main_tap();
           if (moved != run_main_tap) main_tap_moves++;
@@ -254,7 +256,8 @@ module hek_ffe_tb;
   always @(negedge clk) begin
     if (rst_ni && monitor_on) begin
       bit want_measure;
-      want_measure = eq.valid && !slave_run && symbols_driven < MeasurePairs
+      want_measure = eq.valid && !slave_run && symbols_driven >= MeasureFirst
+          && symbols_driven < MeasureEnd
           && !ctl.converge_start;
       if (detector.measure != want_measure) begin
         $error("measure flag %0b, want %0b)", detector.measure, want_measure);
@@ -281,7 +284,8 @@ module hek_ffe_tb;
       if (detectors_seen >= symbols_driven) begin
         $error("detector product with no symbol driven");
         errors++;
-      end else if (!(!slave_run && detectors_seen < MeasurePairs - 1)
+      end else if (!(!slave_run && detectors_seen >= MeasureFirst - 1
+                     && detectors_seen < MeasureEnd - 1)
                    && longint'(detector.value) != want) begin
         // the measurement takes the value field in master mode, where the loop is idle
         $error("detector of symbol %0d: got %0d, want %0d", detectors_seen, detector.value, want);
@@ -399,7 +403,7 @@ module hek_ffe_tb;
     next = taps;
     for (int k = 0; k < done; k++) begin
       updated_taps(symbols_seen + k - 2, next);
-      if (symbols_seen + k == MeasurePairs - 1 && !slave_run) begin
+      if (symbols_seen + k == MeasureEnd - 1 && !slave_run) begin
         int moved = reloaded_main_tap();
         for (int i = 0; i < NumFfeTaps; i++) next[i] = i == moved ? (longint'(1) <<< 18) : 0;
       end
@@ -513,7 +517,7 @@ module hek_ffe_tb;
     };
     phase0_weak = 1'b1;
     converge(NumFfeTaps - 1);
-    drive_symbols(400, 1'b1, -1);
+    drive_symbols(1100, 1'b1, -1);
     drive_cut_pair(1'b1);
     phase0_weak = 1'b0;
     repeat (30) @(posedge clk);
@@ -540,7 +544,7 @@ module hek_ffe_tb;
     if (saturated_high == 0 || saturated_low == 0 || saturated_z == 0 || checked_reads < 25
         || updates == 0 || held_updates < 500 || updates_after_hold == 0 || main_tap_moves == 0
         || main_tap_kept == 0 || deferred_pairs < 2 || checked_detectors < 2000
-        || measure_terms < 3 * 2 * MeasurePairs) begin
+        || measure_terms < 2 * 2 * MeasurePairs) begin
       $error(
           "too little covered: %0d and %0d taps saturated, %0d z saturated, %0d reads, %0d updates",
           saturated_high, saturated_low, saturated_z, checked_reads, updates);
