@@ -6,8 +6,11 @@
 
 #include "hek_model_int.h"
 
-static struct hek_model model;
-static int model_ready;
+#define HEK_INSTANCES 2
+
+static struct hek_model models[HEK_INSTANCES];
+static int model_ready[HEK_INSTANCES];
+static int selected;
 
 /* streams */
 void hek_m_push(struct hek_model *m, int stream, long long index, long long a, long long b,
@@ -182,16 +185,25 @@ void hek_m_cycle(struct hek_model *m, int adc_strobe, int adc_data, int pcs_symb
   hek_m_snapshot(m);
 }
 
-/* public calls */
+/* public calls, each on the selected instance */
 static struct hek_model *the_model(void) {
-  if (!model_ready) {
+  struct hek_model *m = &models[selected];
+  if (!model_ready[selected]) {
     int s;
-    memset(&model, 0, sizeof(model));
-    for (s = 0; s < HEK_S_COUNT; s++) model.stream_on[s] = 1;
-    hek_m_init(&model);
-    model_ready = 1;
+    memset(m, 0, sizeof(*m));
+    for (s = 0; s < HEK_S_COUNT; s++) m->stream_on[s] = 1;
+    hek_m_init(m);
+    model_ready[selected] = 1;
   }
-  return &model;
+  return m;
+}
+
+void hek_model_select(int instance) {
+  if (instance < 0 || instance >= HEK_INSTANCES) {
+    fprintf(stderr, "hek_model_select: no instance %d\n", instance);
+    abort();
+  }
+  selected = instance;
 }
 
 void hek_model_reset(void) {

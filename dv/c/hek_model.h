@@ -21,6 +21,11 @@ enum hek_stream {
   HEK_S_COUNT = 10
 };
 
+/* Instance 0 or 1 (0 until called). Every other call, queues and accessors
+ * included, acts on the selected instance, so a testbench can run one model
+ * per end of a link. */
+void hek_model_select(int instance);
+
 /* control */
 void hek_model_reset(void);
 void hek_model_cycle(int adc_strobe, int adc_data, int pcs_symbol);

@@ -29,6 +29,7 @@ package hek_tb_pkg;
   );
 
   // reference model
+  import "DPI-C" function void hek_model_select(input int which);
   import "DPI-C" function void hek_model_reset();
   import "DPI-C" function void hek_model_cycle(
     input int adc_strobe,

@@ -634,6 +634,44 @@ static void test_equalizer_start(void) {
   CHECK(tx_requests > 0, "no TX request in CONVERGE");
 }
 
+/* two instances keep separate state, queues and registers */
+static void test_instances(void) {
+  long long index;
+  long long a;
+  long long b;
+  long long c;
+  unsigned mask;
+  int ok;
+  unsigned value;
+  start_over();
+  run(40);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(1, 100);
+
+  hek_model_select(1);
+  hek_model_reset();
+  CHECK(hek_model_phase() == 0 && hek_model_slot() == 0 && hek_model_cycle_count() == 0,
+        "instance 1 after reset: phase %d slot %lld", hek_model_phase(), hek_model_slot());
+  CHECK(!hek_model_pop(HEK_S_PHASE, &index, &a, &b, &c), "instance 1 queue not empty");
+  hek_model_apb_write(HEK_TDR_START, 0x21);
+  hek_model_cycle(0, 0, 0);
+  value = read_reg(HEK_TDR_START, &mask, &ok);
+  CHECK(ok && value == 0x21, "instance 1 TDR_START 0x%08x", value);
+
+  hek_model_select(0);
+  CHECK(hek_model_phase() == 1, "instance 0 left QUIET, phase %d", hek_model_phase());
+  value = read_reg(HEK_TDR_START, &mask, &ok);
+  CHECK(ok && value == 8, "instance 0 TDR_START 0x%08x after a write to instance 1", value);
+  run(100);
+  CHECK(hek_model_slot() > 10, "instance 0 stopped at slot %lld", hek_model_slot());
+
+  hek_model_select(1);
+  CHECK(hek_model_phase() == 0 && hek_model_cycle_count() == 1,
+        "instance 1 moved with instance 0: phase %d cycle %lld", hek_model_phase(),
+        hek_model_cycle_count());
+  hek_model_select(0);
+}
+
 /* manual step in slot cycle 2 of the next slot */
 static void test_step(void) {
   long long slot;
@@ -934,6 +972,7 @@ static void test_timing_loop(int role) {
 
 int main(void) {
   test_reset_values();
+  test_instances();
   test_step();
   test_irq();
   test_strobe_loss();
