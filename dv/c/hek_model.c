@@ -69,7 +69,7 @@ int hek_m_x(const struct hek_model *m, long long slot) {
 }
 
 int hek_m_filter_phase(int phase) {
-  return phase == PH_LOAD || phase == PH_CONVERGE || phase == PH_DATA;
+  return phase == PH_LOAD || phase == PH_HOLD || phase == PH_CONVERGE || phase == PH_DATA;
 }
 
 int hek_m_eq_phase(int phase) { return phase == PH_CONVERGE || phase == PH_DATA; }

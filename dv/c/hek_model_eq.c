@@ -29,6 +29,9 @@ static void set_dfe(struct hek_model *m, int i, int32_t value) {
 void hek_m_eq_start(struct hek_model *m) {
   int main_tap = (int)hek_field(m->ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
   int i;
+  m->main_tap = main_tap;
+  m->phase_sum[0] = 0;
+  m->phase_sum[1] = 0;
   for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
   for (i = 1; i <= HEK_DFE_TAPS; i++) set_dfe(m, i, 0);
   for (i = 0; i < HEK_EQ_RING; i++) {
@@ -57,6 +60,16 @@ void hek_m_eq_start(struct hek_model *m) {
   m->agc_block = 0;
   hek_m_timing_start(m);
   if (m->hooks.converge_start) m->hooks.converge_start(m, m->hooks.user);
+}
+
+/* Master mode: after the first 64 CONVERGE pairs, move the unit main tap to
+   the stronger T/2 phase. Even taps take phase 1, odd taps phase 0. */
+static void master_main_tap(struct hek_model *m) {
+  int main_tap = m->main_tap;
+  int own = 1 - (main_tap & 1);
+  int i;
+  if (m->phase_sum[1 - own] > m->phase_sum[own]) main_tap = main_tap == 15 ? 14 : main_tap + 1;
+  for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
 }
 
 /* FFE, DFE and slicer for symbol n, when its pair is complete */
@@ -110,6 +123,16 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
     window_end = 1;
   }
 
+  /* phase strength for the master's main tap, which z[n] above did not see yet */
+  if (m->role == 0 && n - m->eq_first < HEK_MEASURE_PAIRS) {
+    int p;
+    for (p = 0; p < 2; p++) {
+      int32_t r = hek_m_eq_r(m, n, p);
+      m->phase_sum[p] += r < 0 ? -(int64_t)r : r;
+    }
+    if (n - m->eq_first == HEK_MEASURE_PAIRS - 1) master_main_tap(m);
+  }
+
   if (tag == PH_CONVERGE) {
     uint32_t data_thr = hek_field(m->mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT);
     uint32_t hold_exp = hek_field(m->converge, HEK_CONVERGE_HOLD_EXP_MASK, HEK_CONVERGE_HOLD_EXP_SHIFT);
@@ -139,7 +162,7 @@ void hek_m_eq_slot(struct hek_model *m) {
   if (m->eq_active && k >= m->eq_first && k <= m->eq_last) {
     int sign = hek_sgn(m->err_ring[ring(k)]);
     long long age = k - m->eq_first;
-    int held = m->role == 1 && age < HEK_EQ_HOLD;
+    int held = age < (m->role == 1 ? HEK_EQ_HOLD : HEK_MEASURE_PAIRS);
     int i;
     if (!held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
       int shift = hek_m_gear_shift(m->ffe_gear, age);

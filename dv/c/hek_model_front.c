@@ -231,8 +231,10 @@ void hek_m_lms_cycle(struct hek_model *m) {
   int64_t g[2];
   int lane;
   if (!m->filter_slot || !m->filter_previous) return;
-  /* a frozen update cycle still rotates the banks, with the words held */
-  if (m->ctrl & HEK_CTRL_EC_FREEZE_MASK) {
+  /* A frozen update cycle still rotates the banks, with the words held. A HOLD
+     pair has no step, so the first CONVERGE slot after HOLD holds them too. */
+  if ((m->ctrl & HEK_CTRL_EC_FREEZE_MASK) || m->phase == PH_HOLD ||
+      (m->lms_res_pair == s - 1 && m->lms_tag == PH_HOLD)) {
     m->head = (w + 1) & (HEK_DEPTH - 1);
     return;
   }

@@ -8,6 +8,20 @@
 #include "../../sw/hek_regs.h"
 #include "hek_model.h"
 
+/* HEK_PEER, until the register header carries it */
+#ifndef HEK_PEER
+#define HEK_PEER 0x68u
+#define HEK_PEER_BLOCKS_SHIFT 0
+#define HEK_PEER_BLOCKS_MASK 0x000003FFu
+#define HEK_PEER_TIMEOUT_SHIFT 12
+#define HEK_PEER_TIMEOUT_MASK 0x0000F000u
+#define HEK_PEER_SLAVE_QUIET_SHIFT 16
+#define HEK_PEER_SLAVE_QUIET_MASK 0x00FF0000u
+#define HEK_PEER_RESET 0x00204230u
+#undef HEK_REG_COUNT
+#define HEK_REG_COUNT 27u
+#endif
+
 /* phases and causes */
 enum {
   PH_IDLE = 0,
@@ -18,8 +32,12 @@ enum {
   PH_CONVERGE = 5,
   PH_DATA = 6,
   PH_BACKOFF = 7,
-  PH_FAIL = 8
+  PH_FAIL = 8,
+  PH_HOLD = 9
 };
+
+/* slave QUIET states */
+enum { SQ_SEEK_QUIET = 0, SQ_SEEK_LOUD = 1, SQ_RUN = 2, SQ_ARMED = 3 };
 
 enum {
   CAUSE_NONE = 0,
@@ -64,11 +82,13 @@ enum {
 #define HEK_CMD_WAIT 12
 #define HEK_X_RING 512
 #define HEK_EQ_RING 128
-#define HEK_NUM_REGS 26
+#define HEK_NUM_REGS 27
 #define HEK_HISTORY 64
 #define HEK_COEF_LOG 4096
 #define HEK_EQ_HOLD 1024
 #define HEK_STEP_RING 4
+#define HEK_ARM_BLOCKS 512
+#define HEK_MEASURE_PAIRS 64
 
 /* largest MSE */
 #define HEK_MSE_MAX ((1 << 20) - 1)
@@ -148,6 +168,7 @@ struct hek_model {
   uint32_t pn_seed;
   uint32_t coef_sel;
   uint32_t dc_cfg;
+  uint32_t peer;
 
   /* status registers */
   uint32_t irq_status;
@@ -192,6 +213,9 @@ struct hek_model {
   long long attempt;
   uint32_t pn;
   int quiet_count;
+  int slave_state;
+  int run_count;
+  int peer_count;
   int measuring;
   long long measure_slot;
   long long energy_epoch;
@@ -269,6 +293,8 @@ struct hek_model {
   int window_done;
   int window_active;
   long long hold;
+  int main_tap;
+  int64_t phase_sum[2];
 
   /* coefficient readback */
   int coef_pending;

@@ -30,6 +30,8 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
       m->attempt = -1;
       m->measuring = 0;
       m->quiet_count = 0;
+      m->slave_state = SQ_SEEK_QUIET;
+      m->run_count = 0;
       m->filter_slot = 0;
       m->data_due = 0;
       m->loss_due = 0;
@@ -45,6 +47,10 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
       m->loaded_slot = -1;
       m->sums_ready = 0;
       m->tdr_best_k = -1;
+      break;
+    case PH_HOLD:
+      m->peer_count = 0;
+      hek_m_energy_restart(m);
       break;
     case PH_CONVERGE:
       m->converge_slot = m->slot;
@@ -83,6 +89,41 @@ static int fail_attempt(struct hek_model *m, int cause, uint32_t b) {
     return PH_BACKOFF;
   }
   return PH_FAIL;
+}
+
+/* one block decision of a slave in QUIET, 1 when PROBE is due */
+static int slave_quiet_block(struct hek_model *m, int loud) {
+  uint32_t needed = hek_field(m->peer, HEK_PEER_SLAVE_QUIET_MASK, HEK_PEER_SLAVE_QUIET_SHIFT);
+  if (needed == 0) needed = 1;
+  switch (m->slave_state) {
+    case SQ_SEEK_QUIET:
+      if (!loud) m->slave_state = SQ_SEEK_LOUD;
+      break;
+    case SQ_SEEK_LOUD:
+      if (loud) {
+        m->slave_state = SQ_RUN;
+        m->run_count = 1;
+      }
+      break;
+    case SQ_RUN:
+      if (!loud) {
+        m->slave_state = SQ_SEEK_LOUD;
+      } else if (++m->run_count >= HEK_ARM_BLOCKS) {
+        m->slave_state = SQ_ARMED;
+        m->quiet_count = 0;
+      }
+      break;
+    default:
+      if (!loud) {
+        m->quiet_count++;
+        if ((uint32_t)m->quiet_count >= needed) return 1;
+      } else if (m->quiet_count > 0) {
+        m->slave_state = SQ_RUN;
+        m->run_count = 1;
+      }
+      break;
+  }
+  return 0;
 }
 
 static void apply_command(struct hek_model *m, int *next) {
@@ -135,13 +176,14 @@ void hek_m_slot_transition(struct hek_model *m) {
         int passed = 0;
         if (block_due && block.epoch == m->energy_epoch) {
           uint32_t thr = hek_field(m->quiet, HEK_QUIET_THR_MASK, HEK_QUIET_THR_SHIFT);
-          if (block.value <= (long long)thr) {
-            m->quiet_count++;
+          int loud = block.value > (long long)thr;
+          if (m->role == 1) {
+            passed = slave_quiet_block(m, loud);
           } else {
-            m->quiet_count = 0;
+            m->quiet_count = loud ? 0 : m->quiet_count + 1;
+            if (blocks == 0) blocks = 1;
+            if ((uint32_t)m->quiet_count >= blocks) passed = 1;
           }
-          /* QUIET_BLOCKS = 0 is taken as met by the first block decision */
-          if ((uint32_t)m->quiet_count >= blocks) passed = 1;
         }
         /* a quiet window that completes in the timeout slot wins */
         if (passed) {
@@ -166,8 +208,27 @@ void hek_m_slot_transition(struct hek_model *m) {
           if (block.value > (long long)thr) {
             next = fail_attempt(m, CAUSE_RESIDUAL, b);
           } else if (block.number == HEK_RESID_BLOCKS - 1) {
-            next = PH_CONVERGE;
+            next = m->role == 1 ? PH_CONVERGE : PH_HOLD;
           }
+        }
+        break;
+      }
+      case PH_HOLD: {
+        uint32_t needed = hek_field(m->peer, HEK_PEER_BLOCKS_MASK, HEK_PEER_BLOCKS_SHIFT);
+        uint32_t timeout = hek_field(m->peer, HEK_PEER_TIMEOUT_MASK, HEK_PEER_TIMEOUT_SHIFT);
+        if (needed == 0) needed = 1;
+        if (block_due && block.epoch == m->energy_epoch) {
+          uint32_t thr = hek_field(m->quiet, HEK_QUIET_THR_MASK, HEK_QUIET_THR_SHIFT);
+          if (block.value > (long long)thr) {
+            m->peer_count++;
+            if ((uint32_t)m->peer_count >= needed) next = PH_CONVERGE;
+          } else if (m->peer_count > 0) {
+            next = fail_attempt(m, CAUSE_TIMEOUT, b);
+          }
+        }
+        /* a loud block decided in the timeout slot wins */
+        if (next == old && m->peer_count == 0 && m->phase_slots >= (long long)timeout * 1024) {
+          next = fail_attempt(m, CAUSE_TIMEOUT, b);
         }
         break;
       }

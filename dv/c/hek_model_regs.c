@@ -47,6 +47,7 @@ void hek_m_regs_reset(struct hek_model *m) {
   m->pn_seed = HEK_PN_SEED_RESET;
   m->coef_sel = HEK_COEF_SEL_RESET;
   m->dc_cfg = HEK_DC_CFG_RESET;
+  m->peer = HEK_PEER_RESET;
   m->irq_status = HEK_IRQ_STATUS_RESET;
   m->tdr = HEK_TDR_RESET;
 }
@@ -219,6 +220,9 @@ static uint32_t reg_value(const struct hek_model *m, int index, uint32_t *unknow
     case HEK_DC_CFG:
       value = m->dc_cfg;
       break;
+    case HEK_PEER:
+      value = m->peer;
+      break;
     default:
       break;
   }
@@ -335,6 +339,9 @@ void hek_m_apply_writes(struct hek_model *m) {
         break;
       case HEK_DC_CFG:
         m->dc_cfg = data & HEK_DC_CFG_DC_SHIFT_MASK;
+        break;
+      case HEK_PEER:
+        m->peer = data & (HEK_PEER_BLOCKS_MASK | HEK_PEER_TIMEOUT_MASK | HEK_PEER_SLAVE_QUIET_MASK);
         break;
       default:
         break;

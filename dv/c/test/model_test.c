@@ -8,8 +8,9 @@
 #include "../hek_model.h"
 #include "../hek_twin.h"
 
-#define MAX_SLOTS (1 << 17)
+#define MAX_SLOTS (1 << 18)
 #define TAPS 192
+#define PEER_ADDR 0x68u
 
 static int failures;
 static int checks;
@@ -36,6 +37,9 @@ static double echo[TAPS];
 static double offset;
 static double noise;
 static int far_on;
+#define FAR_WINDOWS 4
+static long long far_window[FAR_WINDOWS][2];
+static int far_windows;
 static double far_amplitude;
 static int far_symbol;
 static int far_previous;
@@ -55,6 +59,7 @@ static long long tx_requests;
 static long long steps;
 static long long step_slot;
 static long long events[8];
+static long long strobe_err_slot;
 static long long decisions;
 
 /* queued FFE, EQIN and slicer items for the equalizer check */
@@ -77,6 +82,7 @@ static int keep_eq;
 #define STEP_KEEP 16384
 static int eq_r[MAX_SLOTS][2];
 static int eq_seen[MAX_SLOTS];
+static int z_of[MAX_SLOTS];
 static long long step_at[STEP_KEEP];
 static int step_dir[STEP_KEEP];
 static long long step_count;
@@ -96,16 +102,35 @@ static int x_of(long long slot) {
 
 static double true_echo;
 
+/* the far end sends in pairs [first, last) of its windows, or always without one */
+static void far_window_add(long long first, long long last) {
+  if (far_windows < FAR_WINDOWS) {
+    far_window[far_windows][0] = first;
+    far_window[far_windows][1] = last;
+    far_windows++;
+  }
+}
+
+static int far_mode(long long n) {
+  int w;
+  if (far_windows == 0) return far_on;
+  for (w = 0; w < far_windows; w++) {
+    if (n >= far_window[w][0] && n < far_window[w][1]) return far_on;
+  }
+  return 0;
+}
+
 static int sample_value(long long n, int p) {
   double value = offset;
+  int far = far_mode(n);
   int j;
   true_echo = 0.0;
   for (j = 0; j < TAPS / 2; j++) true_echo += echo[2 * j + p] * x_of(n - 1 - latency - j);
   value += true_echo;
   if (noise > 0.0) value += noise * (2.0 * uniform() - 1.0);
-  if (far_on == 1) value += far_amplitude * (double)((int)(uniform() * 3.0) - 1);
+  if (far == 1) value += far_amplitude * (double)((int)(uniform() * 3.0) - 1);
   /* a skewed pulse, alpha on the new symbol at phase 0, biases the Gardner detector */
-  if (far_on == 3) {
+  if (far == 3) {
     if (p == 0) {
       far_previous = far_symbol;
       far_symbol = (int)(uniform() * 3.0) - 1;
@@ -114,7 +139,7 @@ static int sample_value(long long n, int p) {
       value += far_amplitude * far_symbol;
     }
   }
-  if (far_on == 2) {
+  if (far == 2) {
     if (p == 0) {
       far_previous = far_symbol;
       far_symbol = (int)(uniform() * 3.0) - 1;
@@ -159,6 +184,8 @@ static void drain(void) {
   }
   while (hek_model_pop(HEK_S_EVENT, &index, &a, &b, &c)) {
     if (a >= 0 && a < 8) events[a]++;
+    /* the violating strobe closes its slot, so this is the next slot */
+    if (a == 6) strobe_err_slot = last_slot;
   }
   while (hek_model_pop(HEK_S_DECISION, &index, &a, &b, &c)) {
     if (got_count < MAX_SLOTS) got[got_count++] = (int)b;
@@ -180,6 +207,7 @@ static void drain(void) {
     }
   }
   while (hek_model_pop(HEK_S_FFE, &index, &a, &b, &c)) {
+    if (index >= 0 && index < MAX_SLOTS) z_of[index] = (int)b;
     if (keep_eq && ffe_count < KEEP) {
       ffe_index[ffe_count] = index;
       ffe_value[ffe_count] = b;
@@ -252,6 +280,7 @@ static void start_over(void) {
   offset = 0.0;
   noise = 0.0;
   far_on = 0;
+  far_windows = 0;
   far_amplitude = 300.0;
   pcs_symbol = 1;
   last_slot = -1;
@@ -269,6 +298,7 @@ static void start_over(void) {
   memset(echo, 0, sizeof(echo));
   memset(eq_r, 0, sizeof(eq_r));
   memset(eq_seen, 0, sizeof(eq_seen));
+  memset(z_of, 0, sizeof(z_of));
   step_count = 0;
   far_alpha = 0.5;
   rng_state = 0x9E3779B97F4A7C15ull;
@@ -282,6 +312,21 @@ static void run_until_phase(int phase, long long limit) {
   while (hek_model_phase() != phase && limit-- > 0) run_cycle();
 }
 
+/* A slave probes only after a master's probe and silence, so the far end
+   stands in for one: a quiet block, 512 loud blocks, then nothing. */
+static void stand_in_probe(void) {
+  long long q0;
+  run_until_phase(1, 1000);
+  q0 = phase_start[1];
+  far_on = 1;
+  far_windows = 0;
+  far_window_add(q0 + 128, q0 + 128 + 512 * 64);
+  run_until_phase(2, 40000 * 12);
+  CHECK(hek_model_phase() == 2, "slave: no PROBE after the stand-in probe");
+  far_on = 0;
+  far_windows = 0;
+}
+
 /* register map after reset */
 static void test_reset_values(void) {
   static const struct {
@@ -293,7 +338,7 @@ static void test_reset_values(void) {
       {0x24, 0x007A0040u}, {0x28, 16},          {0x2C, 0x00400A30u}, {0x30, 0x40001000u},
       {0x34, 0x4004ACE1u}, {0x38, 0x000DCCABu}, {0x3C, 0x0006C4A2u}, {0x40, 0x0006C4A2u},
       {0x44, 0x00000D03u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x58, 0x7FFFu},
-      {0x5C, 0},           {0x64, 14},
+      {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204230u},
   };
   size_t i;
   unsigned mask;
@@ -312,8 +357,8 @@ static void test_reset_values(void) {
         "STATUS after reset 0x%08x mask 0x%08x", value, mask);
   value = read_reg(0x60, &mask, &ok);
   CHECK(ok && (mask & 0x80000000u) && !(value & 0x80000000u), "COEF_DATA VALID after reset");
-  value = read_reg(0x68, &mask, &ok);
-  CHECK(!ok, "read of 0x68 must fail");
+  value = read_reg(0x6C, &mask, &ok);
+  CHECK(!ok, "read of 0x6C must fail");
   value = read_reg(0xFC, &mask, &ok);
   CHECK(!ok, "read of 0xFC must fail");
 
@@ -324,6 +369,9 @@ static void test_reset_values(void) {
   write_reg(HEK_STEP, 3);
   value = read_reg(HEK_STEP, &mask, &ok);
   CHECK(ok && value == 0, "STEP reads 0x%08x", value);
+  write_reg(PEER_ADDR, 0xFFFFFFFFu);
+  value = read_reg(PEER_ADDR, &mask, &ok);
+  CHECK(ok && value == 0x00FFF3FFu, "PEER after all ones 0x%08x", value);
 }
 
 /* an independent PN15 generator, Fibonacci form of x^15 + x^14 + 1 */
@@ -445,11 +493,11 @@ static void test_startup(int conv_latency) {
         "TDR 0x%08x, expected lag %d amplitude %d", tdr, lag, best);
   CHECK(events[4] == 1, "TDR_DONE events %lld", events[4]);
 
-  /* residual check passes on a clean line and CONVERGE follows */
-  run_until_phase(5, 3000 * 12);
-  CHECK(hek_model_phase() == 5, "no CONVERGE, phase %d", hek_model_phase());
-  CHECK(phase_start[5] - p0 == conv_latency + 32891 + 1024 + 1025,
-        "CONVERGE at attempt slot %lld", phase_start[5] - p0);
+  /* residual check passes on a clean line and the master waits in HOLD */
+  run_until_phase(9, 3000 * 12);
+  CHECK(hek_model_phase() == 9, "no HOLD, phase %d", hek_model_phase());
+  CHECK(phase_start[9] - p0 == conv_latency + 32891 + 1024 + 1025,
+        "HOLD at attempt slot %lld", phase_start[9] - p0);
 }
 
 /* update cycles per slot length, and the head index */
@@ -600,6 +648,7 @@ static void test_equalizer_start(void) {
   write_reg(HEK_RESID, 0x0070FFFFu);
   write_reg(HEK_CTRL, 0x00002100u); /* main tap 2: this far end peaks on phase 1 */
   write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(PEER_ADDR, 0x00204001u);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   run_until_phase(4, 4000000);
   far_on = 1;
@@ -720,11 +769,13 @@ static void test_link(void) {
   write_reg(HEK_QUIET, 0x40010010u);
   write_reg(HEK_CTRL, 0x00002100u); /* main tap 2: this far end peaks on phase 1 */
   write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(PEER_ADDR, 0x00204002u);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
-  run_until_phase(5, 4000000);
-  converge = last_slot;
+  run_until_phase(9, 4000000);
   far_on = 2;
   far_amplitude = 128.0;
+  run_until_phase(5, 4000);
+  converge = last_slot;
   hek_twin_measure_start();
   run_until_phase(6, 60000 * 10);
   data = last_slot;
@@ -905,7 +956,7 @@ static void test_timing_loop(int role) {
   long long earlier = 0;
   long long later = 0;
   int held_ok;
-  int moved;
+  int hold;
 
   start_over();
   offset = 1.0;
@@ -916,7 +967,9 @@ static void test_timing_loop(int role) {
   write_reg(HEK_TIMING, plan[0].timing);
   write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
   write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(PEER_ADDR, 0x00204001u);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  if (role == 1) stand_in_probe();
   run_until_phase(4, 4000000);
   far_on = 3;
   far_amplitude = 100.0;
@@ -925,18 +978,15 @@ static void test_timing_loop(int role) {
   CHECK(hek_model_phase() == 5, "role %d: no CONVERGE", role);
   mc = phase_start[5];
 
-  /* hold: the update driven by err[mc + 1023] lands at slot mc + 1026 */
-  run_to_slot(mc + 20);
-  moved = !taps_at_start(2);
-  CHECK(moved == !role, "role %d: equalizer %s by the 20th symbol", role,
-        moved ? "moved" : "held");
-  run_to_slot(mc + 1026);
+  /* The slave skips the updates driven by err[k] for k - m_c < 1024 and the
+     master for k - m_c < 64. The update driven by err[k] lands at slot k + 3.
+     This far end peaks on phase 1, so the master keeps main tap 2. */
+  hold = role == 1 ? 1024 : 64;
+  run_to_slot(mc + hold + 2);
   held_ok = taps_at_start(2);
-  run_to_slot(mc + 1027);
-  if (role == 1) {
-    CHECK(held_ok, "slave: equalizer moved before err[m_c + 1024]");
-    CHECK(!taps_at_start(2), "slave: equalizer did not move on err[m_c + 1024]");
-  }
+  run_to_slot(mc + hold + 3);
+  CHECK(held_ok, "role %d: equalizer moved before err[m_c + %d]", role, hold);
+  CHECK(!taps_at_start(2), "role %d: equalizer did not move on err[m_c + %d]", role, hold);
 
   drive_plan(role, mc, plan, plans, manual, last);
   CHECK(hek_model_phase() == 5 || hek_model_phase() == 6, "role %d: left the equalizer phases",
@@ -954,6 +1004,7 @@ static void test_timing_loop(int role) {
   /* a retrain clears integ and pacc at the next first CONVERGE slot */
   far_on = 0;
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  stand_in_probe();
   run_until_phase(4, 4000000);
   far_on = 3;
   far_alpha = retrain[0].alpha;
@@ -968,6 +1019,267 @@ static void test_timing_loop(int role) {
   our_loop(role, mc, retrain, 1, 400, &integ_hits, &pacc_hits);
   compare_steps(role, mc, -1, 400, &earlier, &later);
   CHECK(earlier + later > 0, "slave: no loop step after retrain");
+}
+
+/* a master on a clean line, up to its first HOLD slot, which is returned */
+static long long master_to_hold(unsigned peer, long long *first_filter) {
+  long long p0;
+  long long h0;
+  start_over();
+  offset = 1.0;
+  echo[0] = 200.0;
+  echo[5] = -90.0;
+  far_amplitude = 128.0;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(PEER_ADDR, peer);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  /* filter from L + 32891, 2^10 settling slots, 16 residual blocks, then n + 2 */
+  *first_filter = p0 + 1 + 32891;
+  h0 = *first_filter + 1024 + 16 * 64 + 1;
+  return h0;
+}
+
+static int taps_equal(const int *before) {
+  int k;
+  for (k = 0; k < TAPS; k++) {
+    if (hek_model_tap(k) != before[k]) return 0;
+  }
+  return 1;
+}
+
+/* HOLD: silent TX, frozen EC, held DC, loud blocks counted from the first HOLD slot */
+static void test_hold(void) {
+  long long h0;
+  long long first;
+  long long mc;
+  long long s;
+  int before[TAPS];
+  int dc;
+  long long requests;
+  int bad = 0;
+  int k;
+  int slot;
+
+  /* The far end from the first HOLD slot, one loud block is enough. The noise
+     makes the last LOAD residual, which the first HOLD slot would step on,
+     nonzero. */
+  h0 = master_to_hold(0x00201001u, &first);
+  noise = 4.0;
+  far_on = 2;
+  far_window_add(h0, MAX_SLOTS);
+  run_until_phase(9, 4000000);
+  CHECK(phase_start[9] == h0, "HOLD at slot %lld, expected %lld", phase_start[9], h0);
+  for (k = 0; k < TAPS; k++) before[k] = hek_model_tap(k);
+  dc = hek_model_dc();
+  requests = tx_requests;
+  run_until_phase(5, 100 * 12);
+  mc = phase_start[5];
+  CHECK(mc == h0 + 65, "CONVERGE %lld slots after HOLD, one block gives 65", mc - h0);
+  for (s = h0; s < mc; s++) {
+    if (dac[s] != 0 || slot_phase[s] != 9) bad++;
+  }
+  CHECK(bad == 0, "%d HOLD slots with a symbol or another phase", bad);
+  CHECK(tx_requests == requests, "%lld TX requests in HOLD", tx_requests - requests);
+  CHECK(hek_model_dc() == dc, "DC moved in HOLD: %d to %d", dc, hek_model_dc());
+  CHECK(taps_equal(before), "EC taps changed in HOLD");
+
+  /* The first CONVERGE slot updates with a HOLD residual, and PN symbols are
+     still in the lag span, so a real step there would show. */
+  run_to_slot(mc + 1);
+  CHECK(taps_equal(before), "EC taps changed in the first CONVERGE slot");
+
+  /* Slot mc + 1 steps on words (h, h + 1) with h = 2 * (mc - first) mod 8, and
+     only lags j >= 64 still see a nonzero symbol (PN from before HOLD). */
+  slot = (int)((2 * (mc - first)) % 8);
+  run_to_slot(mc + 2);
+  bad = 0;
+  for (k = 0; k < TAPS; k++) {
+    int w = k % 8;
+    int allowed = (w == slot || w == (slot + 1) % 8) && k / 2 >= 64;
+    if (hek_model_tap(k) != before[k] && !allowed) bad++;
+  }
+  CHECK(bad == 0, "%d EC taps changed off the head words of slot m_c + 1", bad);
+  CHECK(!taps_equal(before), "no EC tap changed in slot m_c + 1");
+
+  /* the timeout does not fire once a loud block has come (block 14, decided at h0 + 961) */
+  h0 = master_to_hold(0x00201002u, &first);
+  far_on = 2;
+  far_window_add(h0 + 14 * 64, MAX_SLOTS);
+  run_until_phase(5, 4000000);
+  CHECK(phase_start[5] == h0 + 1025, "CONVERGE %lld slots after HOLD, expected 1025",
+        phase_start[5] - h0);
+  CHECK(slot_phase[h0 + 1024] == 9, "phase %d at h0 + 1024", slot_phase[h0 + 1024]);
+
+  /* no loud block before PEER_TIMEOUT * 1024 slots, the timeout written in HOLD */
+  h0 = master_to_hold(0x00204002u, &first);
+  far_on = 2;
+  far_window_add(h0 + 15 * 64, MAX_SLOTS);
+  run_until_phase(9, 4000000);
+  run(100);
+  write_reg(PEER_ADDR, 0x00201002u);
+  run_until_phase(7, 20000 * 12);
+  CHECK(phase_start[7] == h0 + 1024, "BACKOFF %lld slots after HOLD, expected 1024",
+        phase_start[7] - h0);
+  CHECK(hek_model_cause() == 4 && events[2] == 1, "HOLD timeout: cause %d, %lld failed attempts",
+        hek_model_cause(), events[2]);
+
+  /* a quiet block after the count started: blocks 2 and 3 loud, block 4 quiet */
+  h0 = master_to_hold(0x00204005u, &first);
+  far_on = 2;
+  far_window_add(h0 + 128, h0 + 256);
+  run_until_phase(7, 4000000);
+  CHECK(phase_start[7] == h0 + 321, "BACKOFF %lld slots after HOLD, expected 321",
+        phase_start[7] - h0);
+  CHECK(hek_model_cause() == 4, "quiet block in HOLD: cause %d", hek_model_cause());
+
+  /* a spacing violation in HOLD fails the attempt at the next slot start */
+  h0 = master_to_hold(0x00204005u, &first);
+  run_until_phase(9, 4000000);
+  run(200);
+  next_pair_delta = 3;
+  s = last_slot;
+  run_to_slot(s + 2);
+  CHECK(events[6] == 1 && phase_start[7] == strobe_err_slot && phase_start[7] > s &&
+            hek_model_cause() == 6 && events[2] == 1,
+        "spacing in HOLD: BACKOFF at slot %lld, STROBE_ERR before slot %lld, cause %d",
+        phase_start[7], strobe_err_slot, hek_model_cause());
+}
+
+/* a slave in QUIET; returns its first QUIET slot with the far end off */
+static long long slave_to_quiet(unsigned peer) {
+  start_over();
+  offset = 1.0;
+  far_amplitude = 300.0;
+  run(50);
+  write_reg(HEK_CTRL, 0x00003101u);
+  /* a threshold well above the DC loop's settling after a loud run */
+  write_reg(HEK_QUIET, 0xFF011000u);
+  write_reg(PEER_ADDR, peer);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(1, 100);
+  far_on = 1;
+  return phase_start[1];
+}
+
+static void expect_probe(const char *name, long long q0, long long blocks) {
+  run_until_phase(2, 80000 * 12);
+  CHECK(hek_model_phase() == 2 && phase_start[2] == q0 + 64 * blocks + 1,
+        "slave %s: PROBE %lld slots after QUIET, expected %lld", name, phase_start[2] - q0,
+        64 * blocks + 1);
+}
+
+/* the slave's four QUIET states, with blocks counted from the first QUIET slot */
+static void test_slave_quiet(void) {
+  long long q0;
+
+  /* one quiet block, 512 loud (2 to 513), two quiet */
+  q0 = slave_to_quiet(0x00024230u);
+  far_window_add(q0 + 128, q0 + 64 * 514);
+  expect_probe("plain", q0, 516);
+
+  /* SLAVE_QUIET 0 acts as 1 */
+  q0 = slave_to_quiet(0x00004230u);
+  far_window_add(q0 + 128, q0 + 64 * 514);
+  expect_probe("SLAVE_QUIET 0", q0, 515);
+
+  /* 511 loud blocks do not arm, a later run of 512 does */
+  q0 = slave_to_quiet(0x00024230u);
+  far_window_add(q0 + 128, q0 + 64 * 513);
+  far_window_add(q0 + 64 * 520, q0 + 64 * 1032);
+  expect_probe("511 then 512", q0, 1034);
+
+  /* loud at entry: 600 loud blocks count for nothing until a quiet one */
+  q0 = slave_to_quiet(0x00024230u);
+  far_window_add(q0, q0 + 64 * 600);
+  far_window_add(q0 + 64 * 610, q0 + 64 * 1122);
+  expect_probe("loud at entry", q0, 1124);
+
+  /* armed, one quiet block, then loud: a new run of 512 is needed */
+  q0 = slave_to_quiet(0x00024230u);
+  far_window_add(q0 + 128, q0 + 64 * 514);
+  far_window_add(q0 + 64 * 515, q0 + 64 * 1027);
+  expect_probe("armed then loud", q0, 1029);
+
+  /* armed, loud blocks before any quiet one keep it armed */
+  q0 = slave_to_quiet(0x00024230u);
+  far_window_add(q0 + 128, q0 + 64 * 517);
+  expect_probe("armed and still loud", q0, 519);
+
+  /* the master's QUIET_BLOCKS of 0 acts as 1: a loud first block does not pass */
+  start_over();
+  run(50);
+  write_reg(HEK_QUIET, 0x40001000u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(1, 100);
+  q0 = phase_start[1];
+  far_on = 1;
+  far_window_add(q0, q0 + 64);
+  expect_probe("(master, QUIET_BLOCKS 0)", q0, 2);
+}
+
+/* r[m - i div 2][1 - i mod 2], the input of FFE tap i, zero before m_c */
+static int tap_input(long long mc, long long m, int i) {
+  long long n = m - i / 2;
+  return n < mc ? 0 : eq_r[n][1 - (i & 1)];
+}
+
+/* master mode: the unit main tap moves to the stronger phase after 64 pairs */
+static void test_main_tap(int main_tap, int role) {
+  long long mc;
+  long long a[2] = {0, 0};
+  long long n;
+  long long m;
+  int moved = main_tap;
+  int own = 1 - (main_tap & 1);
+  int missing = 0;
+  int bad = 0;
+
+  start_over();
+  offset = 1.0;
+  echo[0] = 100.0;
+  far_amplitude = 100.0;
+  run(40);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_RESID, 0x0070FFFFu);
+  write_reg(HEK_CTRL, ((unsigned)main_tap << 12) | 0x100u | (unsigned)role);
+  write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(PEER_ADDR, 0x00204001u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  if (role == 1) stand_in_probe();
+  run_until_phase(role == 1 ? 4 : 9, 4000000);
+  /* phase 0 carries half of two symbols, phase 1 a whole one */
+  far_on = 2;
+  run_until_phase(5, 4000000);
+  mc = phase_start[5];
+  run_to_slot(mc + 66);
+
+  for (n = mc; n < mc + 64; n++) {
+    if (eq_seen[n] != 3) missing++;
+    a[0] += abs(eq_r[n][0]);
+    a[1] += abs(eq_r[n][1]);
+  }
+  CHECK(missing == 0, "%d of the first 64 pairs without both inputs", missing);
+  if (role == 0 && a[1 - own] > a[own]) moved = main_tap == 15 ? 14 : main_tap + 1;
+  printf("main tap %d, role %d: A_0 %lld, A_1 %lld, tap %d from m_c + 64\n", main_tap, role, a[0],
+         a[1], moved);
+  CHECK(a[1] > a[0], "main tap %d: the far end is not stronger on phase 1", main_tap);
+
+  CHECK(z_of[mc + 63] == tap_input(mc, mc + 63, main_tap), "main tap %d: z[m_c + 63] %d",
+        main_tap, z_of[mc + 63]);
+  for (m = mc + 64; m <= mc + 65; m++) {
+    if (z_of[m] != tap_input(mc, m, moved)) bad++;
+  }
+  CHECK(bad == 0, "main tap %d, role %d: z[m_c + 64..65] not on tap %d", main_tap, role, moved);
+  CHECK(taps_at_start(moved), "main tap %d, role %d: taps at m_c + 66 are not a unit tap %d",
+        main_tap, role, moved);
+  run_to_slot(mc + 67);
+  CHECK(role == 1 || !taps_at_start(moved), "main tap %d: no update from err[m_c + 64]",
+        main_tap);
+  CHECK(z_of[mc + 66] == tap_input(mc, mc + 66, moved), "main tap %d: z[m_c + 66] %d", main_tap,
+        z_of[mc + 66]);
 }
 
 int main(void) {
@@ -986,6 +1298,12 @@ int main(void) {
   test_link();
   test_timing_loop(1);
   test_timing_loop(0);
+  test_hold();
+  test_slave_quiet();
+  test_main_tap(3, 0);
+  test_main_tap(15, 0);
+  test_main_tap(2, 0);
+  test_main_tap(3, 1);
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }
