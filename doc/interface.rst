@@ -371,6 +371,17 @@ w = (h + u) mod 8:
 A 10-cycle slot updates 48 coefficients and four such slots refresh all 192. The
 updates of a slot happen after its pass, so est[s] uses the words before them.
 
+Cut slots
+~~~~~~~~~
+
+A slot shorter than 9 cycles, whose phase-1 strobe comes before slot cycle 8, is
+cut. This is always a spacing violation, so the phase ends at the next slot start.
+The pass of a cut slot stops with the slot and delivers no estimate. est is then
+zero for both samples of its pair, even in a filter slot, and the slot has no
+update cycles. A cut correlation, sum or load pass leaves the bank words undefined
+until the first correlation pass of the next attempt. A cut TDR slot ends the scan
+without a result, so ``TDR_DONE`` is not set and ``HEK_TDR`` keeps its value.
+
 Gears
 ~~~~~
 
@@ -389,6 +400,15 @@ m_c the FFE taps become a unit main tap (f[``FFE_MAIN``] = 2^18, all others 0), 
 DFE taps and the decision history become 0, the FFE sample history becomes 0, the
 MSE becomes 2^20 - 1 and the activity window and hold counters restart. Symbols are
 numbered like pairs, and r[n][p], d[n] and err[n] are taken as 0 for n < m_c.
+
+When the phase leaves CONVERGE or DATA, the updates still owed are dropped, not
+flushed. With N the last pair of CONVERGE or DATA, the FFE applies the updates
+driven by err[k] for k <= N - 2 and the DFE those for k <= N - 1, and the later
+ones are never applied. Coefficients read back after that hold these updates and
+no others. The rule is the same however the phase ends, and when the strobes stop
+the last DFE update lands before the FAIL that strobe loss brings. For example,
+when link loss makes slot 5,000 the first IDLE slot, N is 4,999 and the last
+updates are driven by err[4,997] in the FFE and by err[4,998] in the DFE.
 
 FFE
 ~~~
