@@ -140,9 +140,25 @@ static void strobe_checks(struct hek_model *m, int p) {
 static void strobe(struct hek_model *m, int data) {
   int p = m->strobe_phase;
   int y = (int)hek_sat(data, 12);
+  int early = m->slot_running && m->slot_cycle < 8;
   strobe_checks(m, p);
-  hek_m_sample(m, p, y);
   m->strobe_phase = 1 - p;
+  if (m->hooks.sample) m->hooks.sample(m, m->hooks.user, p, y, m->phase);
+
+  /* A filter slot's phase-0 residual waits for the pass, which a cut slot
+     never finishes, so the sample is held until slot cycle 8 or the cut. */
+  if (p == 0 && m->filter_slot && early) {
+    m->held = 1;
+    m->held_y = y;
+    m->est_used[0] = m->est[0];
+    return;
+  }
+  if (p == 1 && early) hek_m_cut(m);
+  if (m->held) {
+    m->held = 0;
+    hek_m_sample(m, 0, m->held_y);
+  }
+  hek_m_sample(m, p, y);
   if (p == 1) m->pair_closed = 1;
 }
 
@@ -264,6 +280,7 @@ int hek_model_cause(void) { return the_model()->cause; }
 int hek_model_retries_left(void) { return the_model()->retries_left; }
 int hek_model_irq_status(void) { return (int)the_model()->irq_status; }
 int hek_model_tdr(void) { return (int)the_model()->tdr; }
+int hek_model_ec_defined(void) { return !the_model()->words_undefined; }
 
 int hek_model_irq(void) {
   struct hek_model *m = the_model();

@@ -52,6 +52,9 @@ int hek_model_irq(void);
 int hek_model_ffe_tap(int i);
 int hek_model_dfe_tap(int i);
 int hek_model_tdr(void);
+/* 0 after a cut correlation, sum or load pass, until the next attempt's first
+ * correlation pass: the EC words are then undefined */
+int hek_model_ec_defined(void);
 
 /* Stream enable: a stream that is not enabled is not queued (all are enabled
  * after the first reset). */

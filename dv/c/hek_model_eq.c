@@ -43,6 +43,7 @@ void hek_m_eq_start(struct hek_model *m) {
   }
   m->eq_first = m->slot;
   m->eq_last = m->slot - 1;
+  m->dfe_done = m->slot - 1;
   m->eq_active = 1;
   m->mse = HEK_MSE_MAX;
   m->mse_known = 1;
@@ -152,38 +153,55 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   }
 }
 
+/* the FFE and DFE updates driven by err[k] */
+static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) {
+  int sign = hek_sgn(m->err_ring[ring(k)]);
+  long long age = k - m->eq_first;
+  int held = age < (m->role == 1 ? HEK_EQ_HOLD : HEK_MEASURE_PAIRS);
+  int i;
+  if (dfe_on) m->dfe_done = k;
+  if (ffe_on && !held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
+    int shift = hek_m_gear_shift(m->ffe_gear, age);
+    for (i = 0; i < HEK_FFE_TAPS; i++) {
+      int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
+      int32_t step = (u < 0 ? -u : u) >> shift;
+      /* truncated towards zero, as the specification requires */
+      set_ffe(m, i, (int32_t)hek_sat((int64_t)m->ffe[i] - sign * (u < 0 ? -step : step), 20));
+    }
+  }
+  if (dfe_on && !held && !(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
+    int shift = hek_m_gear_shift(m->dfe_gear, age);
+    int step = shift >= 9 ? 0 : (256 >> shift);
+    for (i = 1; i <= HEK_DFE_TAPS; i++) {
+      set_dfe(m, i, (int32_t)hek_sat((int64_t)m->dfe[i] + sign * eq_d(m, k - i) * step, 16));
+    }
+  }
+}
+
 /* Slot start: the update driven by err[s - 3] lands, so z[s] and q[s] use
-   every update up to s - 3 and none later, and d[s - 2] is delivered. */
+   every update up to s - 3 and none later, and d[s - 2] is delivered. Once
+   the phase has left CONVERGE and DATA, with N their last pair, the FFE stops
+   after err[N - 2] and the DFE after err[N - 1]. */
 void hek_m_eq_slot(struct hek_model *m) {
   long long s = m->slot;
   long long k = s - 3;
   long long n = s - 2;
 
   if (m->eq_active && k >= m->eq_first && k <= m->eq_last) {
-    int sign = hek_sgn(m->err_ring[ring(k)]);
-    long long age = k - m->eq_first;
-    int held = age < (m->role == 1 ? HEK_EQ_HOLD : HEK_MEASURE_PAIRS);
-    int i;
-    if (!held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
-      int shift = hek_m_gear_shift(m->ffe_gear, age);
-      for (i = 0; i < HEK_FFE_TAPS; i++) {
-        int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
-        int32_t step = (u < 0 ? -u : u) >> shift;
-        /* truncated towards zero, as the specification requires */
-        set_ffe(m, i, (int32_t)hek_sat((int64_t)m->ffe[i] - sign * (u < 0 ? -step : step), 20));
-      }
-    }
-    if (!held && !(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
-      int shift = hek_m_gear_shift(m->dfe_gear, age);
-      int step = shift >= 9 ? 0 : (256 >> shift);
-      for (i = 1; i <= HEK_DFE_TAPS; i++) {
-        set_dfe(m, i, (int32_t)hek_sat((int64_t)m->dfe[i] + sign * eq_d(m, k - i) * step, 16));
-      }
-    }
+    int left = !hek_m_eq_phase(m->phase);
+    eq_update(m, k, !left || k <= m->eq_last - 2,
+              (!left || k <= m->eq_last - 1) && k > m->dfe_done);
   }
 
   if (m->eq_active && n >= m->eq_first && n <= m->eq_last && m->data_ring[ring(n)] &&
       m->phase == PH_DATA) {
     hek_m_push(m, HEK_S_DECISION, n, 0, m->d_ring[ring(n)], 0);
   }
+}
+
+/* The phase left CONVERGE or DATA between slot starts, which only happens when
+   the strobes have stopped, so the DFE update of err[N - 1] lands at once. */
+void hek_m_eq_leave(struct hek_model *m) {
+  long long k = m->eq_last - 1;
+  if (m->eq_active && k >= m->eq_first && k > m->dfe_done) eq_update(m, k, 0, 1);
 }

@@ -51,6 +51,7 @@ static void correlate(struct hek_model *m, int p, int y, int clip) {
   }
   if (first) {
     m->sum_y[p] = y;
+    m->words_undefined = 0;
     if (p == 0) m->clip_count = 0;
   } else {
     m->sum_y[p] = hek_sat(m->sum_y[p] + y, 27);
@@ -62,7 +63,7 @@ void hek_m_sample(struct hek_model *m, int p, int y) {
   int tag = m->phase;
   long long n = m->slot;
   int clip = y == -2048 || y == 2047;
-  int32_t est = m->filter_slot ? m->est[p] : 0;
+  int32_t est = m->filter_slot && !m->cut ? m->est[p] : 0;
   int32_t res = (int32_t)hek_sat(256 * (int64_t)y - m->dc - est, 22);
   int64_t e;
 
@@ -71,7 +72,6 @@ void hek_m_sample(struct hek_model *m, int p, int y) {
   m->y_pair[p] = y;
   m->tag_pair[p] = tag;
   hek_m_push(m, HEK_S_RESID, n, p, res, est);
-  if (m->hooks.sample) m->hooks.sample(m, m->hooks.user, p, y, tag);
 
   /* DC loop */
   if (tag == PH_QUIET) {
@@ -155,16 +155,34 @@ static void tdr_lane(struct hek_model *m, int lane) {
       m->tdr_best = value;
     }
   }
+  /* The result is published when the last lane's slot closes uncut. The
+     read mask covers that slot from its start. */
   if (lane == HEK_LANES - 1) {
-    /* Published when the last lane is read, the earliest the block can, and
-       the read mask covers the rest of the slot. */
-    if (m->tdr_best_k < 0) {
-      m->tdr = 0xFFu;
-    } else {
-      m->tdr = (uint32_t)m->tdr_best_k | (((uint32_t)m->tdr_best & 0xFFFFFu) << 12);
-    }
-    hek_m_event(m, IRQ_TDR_DONE);
+    m->tdr_pending = 1;
     m->tdr_unsure_until = m->cycle + 1 + 32;
+  }
+}
+
+static void tdr_publish(struct hek_model *m) {
+  if (m->tdr_best_k < 0) {
+    m->tdr = 0xFFu;
+  } else {
+    m->tdr = (uint32_t)m->tdr_best_k | (((uint32_t)m->tdr_best & 0xFFFFFu) << 12);
+  }
+  m->tdr_pending = 0;
+  hek_m_event(m, IRQ_TDR_DONE);
+}
+
+/* A slot cut short by an extra strobe: no estimate for its pair and no update
+   cycles. A cut correlation, sum or load pass leaves the words undefined, and
+   a cut TDR slot ends the scan without a result. */
+void hek_m_cut(struct hek_model *m) {
+  long long a = m->attempt;
+  int latency = m->latency;
+  m->cut = 1;
+  m->tdr_pending = 0;
+  if (m->attempt_active && a >= latency + HEK_CORR_FIRST + 1 && a <= latency + HEK_LOAD_PASS) {
+    m->words_undefined = 1;
   }
 }
 
@@ -175,6 +193,8 @@ void hek_m_slot_dsp(struct hek_model *m) {
   int latency = m->latency;
   int settle = (int)hek_field(m->resid, HEK_RESID_SETTLE_EXP_MASK, HEK_RESID_SETTLE_EXP_SHIFT);
 
+  m->cut = 0;
+  m->tdr_pending = 0;
   m->filter_previous = m->filter_slot;
   m->filter_slot = m->attempt_active && a >= latency + HEK_FILTER_FIRST && hek_m_filter_phase(m->phase);
   if (m->filter_slot) {
@@ -212,6 +232,8 @@ void hek_m_slot_dsp(struct hek_model *m) {
 /* load pass, at the end of its slot */
 void hek_m_slot_end_dsp(struct hek_model *m) {
   int k;
+  if (m->tdr_pending && !m->cut) tdr_publish(m);
+  if (m->cut) return;
   if (m->phase != PH_LOAD || !m->attempt_active || !m->sums_ready) return;
   if (m->attempt != m->latency + HEK_LOAD_PASS) return;
   for (k = 0; k < HEK_TAPS; k++) {

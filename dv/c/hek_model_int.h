@@ -255,6 +255,9 @@ struct hek_model {
   struct hek_block block;
   int32_t res[2];
   int32_t est_used[2];
+  int held;
+  int held_y;
+  int cut;
   int y_pair[2];
   int tag_pair[2];
 
@@ -273,6 +276,8 @@ struct hek_model {
   long long loaded_slot;
   int tdr_best_k;
   int32_t tdr_best;
+  int tdr_pending;
+  int words_undefined;
   long long lms_res_pair;
   int32_t lms_res[2];
   int lms_tag;
@@ -287,6 +292,7 @@ struct hek_model {
   int data_ring[HEK_EQ_RING];
   long long eq_first;
   long long eq_last;
+  long long dfe_done;
   int32_t mse;
   int mse_known;
   int activity;
@@ -371,11 +377,13 @@ void hek_m_slot_dsp(struct hek_model *m);
 void hek_m_slot_end_dsp(struct hek_model *m);
 void hek_m_lms_cycle(struct hek_model *m);
 void hek_m_energy_restart(struct hek_model *m);
+void hek_m_cut(struct hek_model *m);
 
 /* equalizer (hek_model_eq.c) */
 void hek_m_eq_start(struct hek_model *m);
 void hek_m_eq_symbol(struct hek_model *m, long long n, int tag);
 void hek_m_eq_slot(struct hek_model *m);
+void hek_m_eq_leave(struct hek_model *m);
 int32_t hek_m_eq_r(const struct hek_model *m, long long n, int p);
 
 /* timing loop (hek_model_timing.c) */

@@ -283,9 +283,11 @@ void hek_m_slot_transition(struct hek_model *m) {
 
 /* START or STOP with no slot start, and strobe loss */
 void hek_m_midslot(struct hek_model *m) {
+  int equalizing = hek_m_eq_phase(m->phase);
   if (m->command != 0 && m->cycle + 1 - m->command_cycle >= HEK_CMD_WAIT) {
     int next = m->phase;
     apply_command(m, &next);
+    if (equalizing && !hek_m_eq_phase(next)) hek_m_eq_leave(m);
     hek_m_enter(m, next, 0);
     m->quiet_run = 0;
     if (!checked_phase(m->phase)) {
@@ -295,6 +297,7 @@ void hek_m_midslot(struct hek_model *m) {
     return;
   }
   if (checked_phase(m->phase) && m->quiet_run >= HEK_LOSS_CYCLES) {
+    if (equalizing) hek_m_eq_leave(m);
     m->cause = CAUSE_STROBE_LOSS;
     hek_m_enter(m, PH_FAIL, 0);
     m->quiet_run = 0;
@@ -337,6 +340,12 @@ void hek_m_slot_events(struct hek_model *m, int pcs_symbol) {
       break;
     }
     case 8:
+      if (m->held) {
+        m->held = 0;
+        hek_m_sample(m, 0, m->held_y);
+      }
+      hek_m_lms_cycle(m);
+      break;
     case 9:
       hek_m_lms_cycle(m);
       break;

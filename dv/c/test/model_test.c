@@ -83,6 +83,11 @@ static int keep_eq;
 static int eq_r[MAX_SLOTS][2];
 static int eq_seen[MAX_SLOTS];
 static int z_of[MAX_SLOTS];
+static int d_of[MAX_SLOTS];
+static int err_of[MAX_SLOTS];
+static int y_of[MAX_SLOTS][2];
+static int res_of[MAX_SLOTS][2];
+static int est_of[MAX_SLOTS][2];
 static long long step_at[STEP_KEEP];
 static int step_dir[STEP_KEEP];
 static long long step_count;
@@ -192,6 +197,10 @@ static void drain(void) {
     decisions++;
   }
   while (hek_model_pop(HEK_S_RESID, &index, &a, &b, &c)) {
+    if (index >= 0 && index < MAX_SLOTS && (a == 0 || a == 1)) {
+      res_of[index][a] = (int)b;
+      est_of[index][a] = (int)c;
+    }
     if (keep_eq && eqin_count < KEEP) resid_value[eqin_count] = b;
   }
   while (hek_model_pop(HEK_S_EQIN, &index, &a, &b, &c)) {
@@ -215,6 +224,10 @@ static void drain(void) {
     }
   }
   while (hek_model_pop(HEK_S_SLICER, &index, &a, &b, &c)) {
+    if (index >= 0 && index < MAX_SLOTS) {
+      d_of[index] = (int)b;
+      err_of[index] = (int)c;
+    }
     if (keep_eq && slicer_count < KEEP) {
       slicer_q[slicer_count] = a;
       slicer_d[slicer_count] = b;
@@ -231,6 +244,7 @@ static void run_cycle(void) {
     int p = (int)(strobes & 1);
     long long n = strobes >> 1;
     data = sample_value(n, p);
+    if (n < MAX_SLOTS) y_of[n][p] = data;
     strobes++;
     if (p == 0) {
       next_strobe = cycle + 5 + next_pair_delta;
@@ -299,6 +313,11 @@ static void start_over(void) {
   memset(eq_r, 0, sizeof(eq_r));
   memset(eq_seen, 0, sizeof(eq_seen));
   memset(z_of, 0, sizeof(z_of));
+  memset(d_of, 0, sizeof(d_of));
+  memset(err_of, 0, sizeof(err_of));
+  memset(y_of, 0, sizeof(y_of));
+  memset(res_of, 0, sizeof(res_of));
+  memset(est_of, 0, sizeof(est_of));
   step_count = 0;
   far_alpha = 0.5;
   rng_state = 0x9E3779B97F4A7C15ull;
@@ -1282,6 +1301,206 @@ static void test_main_tap(int main_tap, int role) {
         z_of[mc + 66]);
 }
 
+/* equalizer words at a slot start */
+struct eq_words {
+  long long slot;
+  int ffe[16];
+  int dfe[48];
+};
+
+static void take_words(struct eq_words *w) {
+  int i;
+  w->slot = last_slot;
+  for (i = 0; i < 16; i++) w->ffe[i] = hek_model_ffe_tap(i);
+  for (i = 0; i < 48; i++) w->dfe[i] = hek_model_dfe_tap(i);
+}
+
+static int sign_of(long long value) { return value > 0 ? 1 : (value < 0 ? -1 : 0); }
+
+/* shift of the gear for age m - m_c, from the three {DUR, SHIFT} bytes */
+static int gear_of(unsigned gears, long long age) {
+  long long end0 = 1LL << ((gears >> 4) & 15u);
+  long long end1 = end0 + (1LL << ((gears >> 12) & 15u));
+  if (age < end0) return (int)(gears & 15u);
+  if (age < end1) return (int)((gears >> 8) & 15u);
+  return (int)((gears >> 16) & 15u);
+}
+
+/* the FFE update driven by err[k], default gears */
+static void ffe_step(int *f, long long mc, long long k) {
+  int shift = gear_of(0x0006C4A2u, k - mc);
+  int i;
+  for (i = 0; i < 16; i++) {
+    long long u = tap_input(mc, k, i);
+    long long step = (u < 0 ? -u : u) >> shift;
+    f[i] = (int)clamp_signed(f[i] - sign_of(err_of[k]) * sign_of(u) * step, 20, &(long long){0});
+  }
+}
+
+/* the DFE update driven by err[k]; dfe[i] is b[i + 1] */
+static void dfe_step(int *b, long long mc, long long k) {
+  int shift = gear_of(0x0006C4A2u, k - mc);
+  int i;
+  for (i = 1; i <= 48; i++) {
+    int d = k - i >= mc ? d_of[k - i] : 0;
+    b[i - 1] = (int)clamp_signed(b[i - 1] + sign_of(err_of[k]) * d * (256 >> shift), 16,
+                                 &(long long){0});
+  }
+}
+
+static int words_match(const int *a, const int *b, int count) {
+  return memcmp(a, b, sizeof(int) * (size_t)count) == 0;
+}
+
+/* a master in CONVERGE with the far end on, returning m_c */
+static long long master_converging(void) {
+  start_over();
+  offset = 1.0;
+  echo[0] = 100.0;
+  noise = 2.0;
+  far_amplitude = 100.0;
+  run(40);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_CTRL, 0x00002100u);
+  write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(PEER_ADDR, 0x00204001u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(9, 4000000);
+  far_on = 2;
+  run_until_phase(5, 4000);
+  return phase_start[5];
+}
+
+/* Leaving CONVERGE drops the owed updates: with N the last CONVERGE pair, the
+   FFE stops after err[N - 2] and the DFE after err[N - 1]. */
+static void test_eq_exit(void) {
+  struct eq_words at[6];
+  int f[16];
+  int b[48];
+  long long mc;
+  long long n;
+  int j;
+
+  /* STOP at a slot boundary */
+  mc = master_converging();
+  run_to_slot(mc + 2000);
+  take_words(&at[0]);
+  write_reg(HEK_TRAIN, HEK_TRAIN_STOP_MASK);
+  for (j = 1; j < 6; j++) {
+    run_to_slot(at[0].slot + j);
+    take_words(&at[j]);
+  }
+  CHECK(phase_start[0] > at[0].slot && phase_start[0] <= at[0].slot + 2,
+        "IDLE at slot %lld after slot %lld", phase_start[0], at[0].slot);
+  n = phase_start[0] - 1;
+  j = (int)(n + 1 - at[0].slot);
+  CHECK(err_of[n - 2] != 0 && err_of[n - 1] != 0, "zero errors at the end of CONVERGE");
+  memcpy(f, at[j - 1].ffe, sizeof(f));
+  memcpy(b, at[j - 1].dfe, sizeof(b));
+  ffe_step(f, mc, n - 2);
+  dfe_step(b, mc, n - 2);
+  CHECK(words_match(f, at[j].ffe, 16) && words_match(b, at[j].dfe, 48),
+        "STOP: words at slot N + 1 differ from the update by err[N - 2]");
+  dfe_step(b, mc, n - 1);
+  CHECK(words_match(f, at[j + 1].ffe, 16) && words_match(b, at[j + 1].dfe, 48),
+        "STOP: words at slot N + 2 differ from the DFE update by err[N - 1] alone");
+  CHECK(words_match(f, at[j + 2].ffe, 16) && words_match(b, at[j + 2].dfe, 48),
+        "STOP: words changed after slot N + 2");
+
+  /* the strobes stop: the DFE update by err[N - 1] lands before FAIL */
+  mc = master_converging();
+  run_to_slot(mc + 2000);
+  take_words(&at[0]);
+  n = at[0].slot - 1;
+  strobes_on = 0;
+  run_until_phase(8, 100);
+  CHECK(hek_model_phase() == 8, "no FAIL after the strobes stopped");
+  run(100);
+  take_words(&at[1]);
+  memcpy(f, at[0].ffe, sizeof(f));
+  memcpy(b, at[0].dfe, sizeof(b));
+  dfe_step(b, mc, n - 1);
+  CHECK(words_match(f, at[1].ffe, 16) && words_match(b, at[1].dfe, 48),
+        "strobe loss: words differ from the DFE update by err[N - 1] alone");
+}
+
+/* a slot cut short by an extra strobe: no estimate, no update, no TDR result */
+static void test_cut_slot(void) {
+  long long p0;
+  long long cut;
+  int before[TAPS];
+  int dc;
+  int k;
+  int p;
+  unsigned value;
+  unsigned mask;
+
+  /* a LOAD filter slot: both samples without an estimate, the words unchanged */
+  start_over();
+  offset = 1.0;
+  echo[0] = 200.0;
+  echo[5] = -90.0;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  cut = p0 + 1 + 32891 + 10;
+  run_to_slot(cut);
+  for (k = 0; k < TAPS; k++) before[k] = hek_model_tap(k);
+  dc = hek_model_dc();
+  next_pair_delta = -2;
+  run_to_slot(cut + 1);
+  run(20);
+  CHECK(hek_model_phase() == 7 && hek_model_cause() == 6, "cut slot: phase %d cause %d",
+        hek_model_phase(), hek_model_cause());
+  CHECK(est_of[cut - 1][0] != 0 && est_of[cut - 1][1] != 0, "no estimate before the cut slot");
+  for (p = 0; p < 2; p++) {
+    CHECK(est_of[cut][p] == 0 && res_of[cut][p] == 256 * y_of[cut][p] - dc,
+          "cut slot, phase %d: est %d res %d, 256 * y - dc is %d", p, est_of[cut][p],
+          res_of[cut][p], 256 * y_of[cut][p] - dc);
+  }
+  CHECK(taps_equal(before), "EC words changed in a cut slot");
+
+  /* the last TDR slot cut: no TDR_DONE, HEK_TDR keeps its reset value */
+  start_over();
+  offset = 1.0;
+  echo[0] = 200.0;
+  echo[20] = -90.0;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  run_to_slot(p0 + 1 + 32890);
+  next_pair_delta = -2;
+  run(200);
+  value = read_reg(HEK_TDR, &mask, NULL);
+  CHECK(events[4] == 0 && value == 0xFFu && mask == 0xFFFFFFFFu,
+        "cut TDR slot: %lld TDR_DONE, HEK_TDR 0x%08x mask 0x%08x", events[4], value, mask);
+
+  /* a cut correlation pass leaves the words undefined until the next attempt's first pass */
+  start_over();
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_BACKOFF, 0x4000ACE1u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(3, 20000);
+  CHECK(hek_model_ec_defined(), "EC words undefined before any cut");
+  run(500);
+  next_pair_delta = -2;
+  run(200);
+  CHECK(!hek_model_ec_defined() && events[2] == 1 && hek_model_cause() == 6,
+        "cut correlation pass: defined %d, %lld failed attempts, cause %d", hek_model_ec_defined(),
+        events[2], hek_model_cause());
+  run_until_phase(3, 20000);
+  p0 = phase_start[2];
+  run_to_slot(p0 + 1 + 97);
+  CHECK(!hek_model_ec_defined(), "EC words defined before the first correlation pass");
+  run_to_slot(p0 + 1 + 98);
+  CHECK(hek_model_ec_defined(), "EC words still undefined after the first correlation pass");
+}
+
 int main(void) {
   test_reset_values();
   test_instances();
@@ -1304,6 +1523,8 @@ int main(void) {
   test_main_tap(15, 0);
   test_main_tap(2, 0);
   test_main_tap(3, 1);
+  test_eq_exit();
+  test_cut_slot();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }
