@@ -98,6 +98,9 @@ task automatic apb_read(input int addr, output logic [31:0] data, input bit expe
            "APB read of 0x%02x: pslverr %0d, expected %0d", addr, error, expect_error));
 endtask
 
+// ROLE as last written by ctrl_write, cleared by reset
+bit tb_slave;
+
 // firmware helpers
 task automatic read_status(output int phase, output int retries_left, output int cause);
   logic [31:0] value;
@@ -124,6 +127,7 @@ task automatic ctrl_write(bit role, bit ec_freeze, int latency, bit timing_freez
   value[CtrlTimingFreeze] = timing_freeze;
   value[CtrlLatencyShift+:3] = 3'(latency);
   apb_write(addr_ctrl, value);
+  tb_slave = role;
 endtask
 
 // Poll HEK_STATUS every poll cycles until the phase is reached; every phase

@@ -55,6 +55,7 @@ package hek_tb_pkg;
   import "DPI-C" function longint hek_model_slot();
   import "DPI-C" function int hek_model_phase();
   import "DPI-C" function int hek_model_tap(input int k);
+  import "DPI-C" function int hek_model_ec_defined();
   import "DPI-C" function longint hek_model_loaded_slot();
   import "DPI-C" function int hek_model_mse();
   import "DPI-C" function int hek_model_ffe_tap(input int i);

@@ -326,7 +326,7 @@ function automatic void capture_strobe();
     gap = int'(cycle - last_pair_cycle);
     if (last_pair_cycle > 0 && gap < 16) begin
       pair_gap_seen[gap]++;
-      if (slot_phase == PhLoad || slot_phase == PhConverge || slot_phase == PhData) begin
+      if (slot_phase inside {PhLoad, PhHold, PhConverge, PhData}) begin
         pair_gap_filter[gap]++;
       end
     end

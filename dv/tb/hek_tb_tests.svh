@@ -3,9 +3,26 @@
 localparam longint StartupCycles = 1_200_000;
 localparam int PollCycles = 400;
 
-// the far end stays silent until CONVERGE so that QUIET and the residual check see a quiet line
+// The far end is a C source with no probe of its own. A master listens for it
+// in HOLD, so it starts when the master enters HOLD. A slave waits in QUIET for
+// a master's probe, so there the far end stands in for one: it sends for
+// StandInBlocks energy blocks from the third block of QUIET on, a little more
+// than the slave's run of 512, and then stays silent until the slave reaches
+// CONVERGE. Its own probe and residual check see a quiet line.
+localparam longint StandInBlocks = 520;
+
+typedef enum int {
+  StandInWaiting,
+  StandInSending,
+  StandInDone
+} tb_stand_in_e;
+
 bit far_follows_link;
 bit far_running;
+bit attempt_slave;
+tb_stand_in_e stand_in;
+longint stand_in_slot;
+hek_phase_e manager_phase;
 
 function automatic void far_start_now();
   hek_chan_config("far_stop", -1.0);
@@ -19,33 +36,48 @@ function automatic void far_stop_now();
 endfunction
 
 always @(posedge clk) begin : far_end_manager
-  if (far_follows_link && rst_n) begin
-    if (!far_running && dut.phase == PhConverge) far_start_now();
-    if (far_running && dut.phase != PhConverge && dut.phase != PhData) far_stop_now();
+  hek_phase_e phase;
+  phase = hek_phase_e'(dut.phase);
+  if (!rst_n) begin
+    tb_slave = 1'b0;
+    manager_phase = PhIdle;
+  end else if (far_follows_link) begin
+    // ROLE is taken at QUIET entry
+    if (phase == PhQuiet && manager_phase != PhQuiet) begin
+      attempt_slave = tb_slave;
+      stand_in = StandInWaiting;
+      stand_in_slot = slot_now;
+    end
+    manager_phase = phase;
+    if (phase == PhQuiet && attempt_slave) begin
+      if (stand_in == StandInWaiting && slot_now - stand_in_slot >= 2 * EnergyBlockPairs) begin
+        far_start_now();
+        stand_in = StandInSending;
+        stand_in_slot = slot_now;
+      end else if (stand_in == StandInSending &&
+                   slot_now - stand_in_slot >= StandInBlocks * EnergyBlockPairs) begin
+        far_stop_now();
+        stand_in = StandInDone;
+      end
+    end else begin
+      if (!far_running && (phase == PhHold || phase == PhConverge)) far_start_now();
+      if (far_running && phase != PhHold && phase != PhConverge && phase != PhData) far_stop_now();
+    end
   end
 end
 
-// The far end reaches us on one T/2 phase, set by the cable, and the FFE's main
-// tap must sit on it until the block picks the phase itself. Odd taps take phase-0
-// samples, even taps phase-1 samples.
-function automatic int cable_ffe_main(string cable);
-  case (cable)
-    "short", "c_tail": return 4;
-    default: return 3;
-  endcase
-endfunction
+// HEK_PEER for a far end that starts at HOLD entry: no slave probes here, so
+// the default window of 560 blocks, sized for a slave's whole probe and
+// residual check, would only add some 36,000 slots to every master startup.
+// Two loud blocks end HOLD, and a slave needs two quiet blocks after the stand-in.
+localparam logic [31:0] TestPeer = 32'h0002_4002;
 
-task automatic begin_test(longint budget, bit set_main_tap = 1'b1);
-  logic [31:0] value;
+task automatic begin_test(longint budget, bit link_settings = 1'b1);
   cycle_budget = budget;
   repeat (4) @(posedge clk);
   rst_n <= 1'b1;
   repeat (2) @(posedge clk);
-  if (set_main_tap) begin
-    apb_read(addr_ctrl, value);
-    value[CtrlFfeMainShift+:4] = 4'(cable_ffe_main(cable_name));
-    apb_write(addr_ctrl, value);
-  end
+  if (link_settings) apb_write(addr_peer, TestPeer);
 endtask
 
 task automatic expect_status(string where, int phase, int cause = -1, int retries_left = -1);
@@ -150,7 +182,8 @@ task automatic test_reset_apb();
   end
 
   // unmapped offsets
-  for (int addr = 'h68; addr < 'h100; addr += 4) begin
+  for (int addr = 0; addr < 'h100; addr += 4) begin
+    if (reg_index(addr) >= 0) continue;
     apb_read(addr, value, 1'b1);
     apb_write(addr, 32'hFFFF_FFFF, 1'b1);
   end
@@ -288,9 +321,9 @@ task automatic test_startup_master();
   poll_phase(PhData, StartupCycles, PollCycles, reached, seen);
   tb_check(reached, $sformatf("DATA not reached, phases seen %p", seen));
   tb_check(
-      seen.size() >= 6 && seen[$-5] == int'(PhQuiet) && seen[$-4] == int'(PhProbe) &&
-               seen[$-3] == int'(PhCorrelate) && seen[$-2] == int'(PhLoad) &&
-               seen[$-1] == int'(PhConverge),
+      seen.size() >= 7 && seen[$-6] == int'(PhQuiet) && seen[$-5] == int'(PhProbe) &&
+               seen[$-4] == int'(PhCorrelate) && seen[$-3] == int'(PhLoad) &&
+               seen[$-2] == int'(PhHold) && seen[$-1] == int'(PhConverge),
       $sformatf("phases seen %p", seen));
   expect_irq("DATA", IrqLinkUp, 1'b1);
   expect_irq("DATA", IrqTdrDone, 1'b1);
@@ -406,7 +439,7 @@ task automatic test_strobe_glitch();
   logic [31:0] value;
   int mark;
   int next_phase;
-  targets = '{PhQuiet, PhBackoff, PhProbe, PhCorrelate, PhLoad, PhConverge, PhData};
+  targets = '{PhQuiet, PhBackoff, PhProbe, PhCorrelate, PhLoad, PhHold, PhConverge, PhData};
   begin_test(3 * 1_300_000);
   far_follows_link = 1'b1;
   apb_write(addr_backoff, 32'hFF04_ACE1);
@@ -456,7 +489,7 @@ task automatic test_strobe_glitch();
                glitch_name(tb_glitch_e'(kind)), targets[t], next_phase, cause, value[7:0]);
     end
   end
-  tb_check(glitches_done >= 21, $sformatf("only %0d strobe faults applied", glitches_done));
+  tb_check(glitches_done >= 24, $sformatf("only %0d strobe faults applied", glitches_done));
   require_streams("strobe_glitch", '{SPhase, SDac, SResid});
 endtask
 
@@ -468,7 +501,9 @@ task automatic test_strobe_loss();
   int retries_left;
   int cause;
   logic [31:0] value;
-  targets = '{PhIdle, PhQuiet, PhBackoff, PhFail, PhProbe, PhCorrelate, PhLoad, PhConverge, PhData};
+  targets = '{
+      PhIdle, PhQuiet, PhBackoff, PhFail, PhProbe, PhCorrelate, PhLoad, PhHold, PhConverge, PhData
+  };
   begin_test(1_500_000);
   far_follows_link = 1'b1;
   apb_write(addr_backoff, 32'hFF04_ACE1);
