@@ -502,7 +502,16 @@ task automatic test_strobe_loss();
   int cause;
   logic [31:0] value;
   targets = '{
-      PhIdle, PhQuiet, PhBackoff, PhFail, PhProbe, PhCorrelate, PhLoad, PhHold, PhConverge, PhData
+      PhIdle,
+      PhQuiet,
+      PhBackoff,
+      PhFail,
+      PhProbe,
+      PhCorrelate,
+      PhLoad,
+      PhHold,
+      PhConverge,
+      PhData
   };
   begin_test(1_500_000);
   far_follows_link = 1'b1;
