@@ -78,9 +78,6 @@ Weaknesses
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.
-- When the strobes stop in CONVERGE or DATA, the specification does not say
-  whether the equalizer updates of the pairs in flight are applied. The model
-  applies them only at slot starts.
 - ``make test`` runs in Verilator. The same testbench builds in the simulator named
   in ``tools/README.rst`` with ``SIM=poppy``, which was run for single tests only.
 - ``make mutants`` builds one unit testbench per mutant and reruns three

@@ -99,6 +99,16 @@ from a random initial state with assertions on.
      - EC, FFE and DFE words read in several phases against the model's words and
        the capture bounds, also with the strobes stopped
 
+The far end of these tests is the channel's PAM3 source, not a second block, so
+it has no probe of its own. A master listens for it in HOLD, so the source starts
+when the master enters HOLD, and the tests set ``PEER_BLOCKS`` to 2 so that HOLD
+ends after two loud blocks instead of the 560 that a real slave's probe needs. A
+slave waits in QUIET for a master's probe, so there the source stands in for one.
+It sends for 520 blocks from the third block of QUIET on and then stays silent
+until the slave reaches CONVERGE, and the tests set ``SLAVE_QUIET`` to 2. The
+FFE main tap is left at its reset value, because a master picks the stronger
+phase itself.
+
 Each test runs on the fixed cable and seed of its line in ``dv/tests/suite.txt``.
 A test that fails for a reason outside the testbench stays in the suite, listed as
 a known failure with its reason, and the known issues carry the same line.
