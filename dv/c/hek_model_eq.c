@@ -63,7 +63,7 @@ void hek_m_eq_start(struct hek_model *m) {
   if (m->hooks.converge_start) m->hooks.converge_start(m, m->hooks.user);
 }
 
-/* Master mode: after the first 64 CONVERGE pairs, move the unit main tap to
+/* Master mode: after the first 256 CONVERGE pairs, move the unit main tap to
    the stronger T/2 phase. Even taps take phase 1, odd taps phase 0. */
 static void master_main_tap(struct hek_model *m) {
   int main_tap = m->main_tap;
@@ -157,7 +157,7 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
 static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) {
   int sign = hek_sgn(m->err_ring[ring(k)]);
   long long age = k - m->eq_first;
-  int held = age < (m->role == 1 ? HEK_EQ_HOLD : HEK_MEASURE_PAIRS);
+  int held = age < HEK_EQ_HOLD;
   int i;
   if (dfe_on) m->dfe_done = k;
   if (ffe_on && !held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {

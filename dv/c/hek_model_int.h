@@ -88,7 +88,7 @@ enum {
 #define HEK_EQ_HOLD 1024
 #define HEK_STEP_RING 4
 #define HEK_ARM_BLOCKS 512
-#define HEK_MEASURE_PAIRS 64
+#define HEK_MEASURE_PAIRS 256
 
 /* largest MSE */
 #define HEK_MSE_MAX ((1 << 20) - 1)

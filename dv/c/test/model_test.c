@@ -975,7 +975,7 @@ static void test_timing_loop(int role) {
   long long earlier = 0;
   long long later = 0;
   int held_ok;
-  int hold;
+  const int hold = 1024;
 
   start_over();
   offset = 1.0;
@@ -997,10 +997,9 @@ static void test_timing_loop(int role) {
   CHECK(hek_model_phase() == 5, "role %d: no CONVERGE", role);
   mc = phase_start[5];
 
-  /* The slave skips the updates driven by err[k] for k - m_c < 1024 and the
-     master for k - m_c < 64. The update driven by err[k] lands at slot k + 3.
-     This far end peaks on phase 1, so the master keeps main tap 2. */
-  hold = role == 1 ? 1024 : 64;
+  /* Both modes skip the updates driven by err[k] for k - m_c < 1024. The update
+     driven by err[k] lands at slot k + 3. This far end peaks on phase 1, so
+     the master keeps main tap 2. */
   run_to_slot(mc + hold + 2);
   held_ok = taps_at_start(2);
   run_to_slot(mc + hold + 3);
@@ -1245,7 +1244,7 @@ static int tap_input(long long mc, long long m, int i) {
   return n < mc ? 0 : eq_r[n][1 - (i & 1)];
 }
 
-/* master mode: the unit main tap moves to the stronger phase after 64 pairs */
+/* master mode: the unit main tap moves to the stronger phase after 256 pairs */
 static void test_main_tap(int main_tap, int role) {
   long long mc;
   long long a[2] = {0, 0};
@@ -1273,32 +1272,35 @@ static void test_main_tap(int main_tap, int role) {
   far_on = 2;
   run_until_phase(5, 4000000);
   mc = phase_start[5];
-  run_to_slot(mc + 66);
+  run_to_slot(mc + 258);
 
-  for (n = mc; n < mc + 64; n++) {
+  for (n = mc; n < mc + 256; n++) {
     if (eq_seen[n] != 3) missing++;
     a[0] += abs(eq_r[n][0]);
     a[1] += abs(eq_r[n][1]);
   }
-  CHECK(missing == 0, "%d of the first 64 pairs without both inputs", missing);
+  CHECK(missing == 0, "%d of the first 256 pairs without both inputs", missing);
   if (role == 0 && a[1 - own] > a[own]) moved = main_tap == 15 ? 14 : main_tap + 1;
-  printf("main tap %d, role %d: A_0 %lld, A_1 %lld, tap %d from m_c + 64\n", main_tap, role, a[0],
-         a[1], moved);
+  printf("main tap %d, role %d: A_0 %lld, A_1 %lld, tap %d from m_c + 256\n", main_tap, role,
+         a[0], a[1], moved);
   CHECK(a[1] > a[0], "main tap %d: the far end is not stronger on phase 1", main_tap);
 
-  CHECK(z_of[mc + 63] == tap_input(mc, mc + 63, main_tap), "main tap %d: z[m_c + 63] %d",
-        main_tap, z_of[mc + 63]);
-  for (m = mc + 64; m <= mc + 65; m++) {
+  CHECK(z_of[mc + 255] == tap_input(mc, mc + 255, main_tap), "main tap %d: z[m_c + 255] %d",
+        main_tap, z_of[mc + 255]);
+  for (m = mc + 256; m <= mc + 257; m++) {
     if (z_of[m] != tap_input(mc, m, moved)) bad++;
   }
-  CHECK(bad == 0, "main tap %d, role %d: z[m_c + 64..65] not on tap %d", main_tap, role, moved);
-  CHECK(taps_at_start(moved), "main tap %d, role %d: taps at m_c + 66 are not a unit tap %d",
+  CHECK(bad == 0, "main tap %d, role %d: z[m_c + 256..257] not on tap %d", main_tap, role, moved);
+
+  /* both modes hold the updates driven by err[k] for k - m_c < 1024 */
+  run_to_slot(mc + 1026);
+  CHECK(taps_at_start(moved), "main tap %d, role %d: taps at m_c + 1026 are not a unit tap %d",
         main_tap, role, moved);
-  run_to_slot(mc + 67);
-  CHECK(role == 1 || !taps_at_start(moved), "main tap %d: no update from err[m_c + 64]",
-        main_tap);
-  CHECK(z_of[mc + 66] == tap_input(mc, mc + 66, moved), "main tap %d: z[m_c + 66] %d", main_tap,
-        z_of[mc + 66]);
+  CHECK(z_of[mc + 1025] == tap_input(mc, mc + 1025, moved), "main tap %d: z[m_c + 1025] %d",
+        main_tap, z_of[mc + 1025]);
+  run_to_slot(mc + 1027);
+  CHECK(!taps_at_start(moved), "main tap %d, role %d: no update from err[m_c + 1024]", main_tap,
+        role);
 }
 
 /* equalizer words at a slot start */
