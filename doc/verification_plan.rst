@@ -102,7 +102,7 @@ from a random initial state with assertions on.
 The far end of these tests is the channel's PAM3 source, not a second block, so
 it has no probe of its own. A master listens for it in HOLD, so the source starts
 when the master enters HOLD, and the tests set ``PEER_BLOCKS`` to 2 so that HOLD
-ends after two loud blocks instead of the 560 that a real slave's probe needs. A
+ends after two loud blocks instead of the 548 that a real slave's probe needs. A
 slave waits in QUIET for a master's probe, so there the source stands in for one.
 It sends for 520 blocks from the third block of QUIET on and then stays silent
 until the slave reaches CONVERGE, and the tests set ``SLAVE_QUIET`` to 2. The

@@ -63,8 +63,9 @@ void hek_m_eq_start(struct hek_model *m) {
   if (m->hooks.converge_start) m->hooks.converge_start(m, m->hooks.user);
 }
 
-/* Master mode: after the first 256 CONVERGE pairs, move the unit main tap to
-   the stronger T/2 phase. Even taps take phase 1, odd taps phase 0. */
+/* Master mode: at the end of the equalizer's hold, move the unit main tap to
+   the T/2 phase that was stronger over its last 256 pairs. Even taps take
+   phase 1, odd taps phase 0. */
 static void master_main_tap(struct hek_model *m) {
   int main_tap = m->main_tap;
   int own = 1 - (main_tap & 1);
@@ -125,13 +126,14 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   }
 
   /* phase strength for the master's main tap, which z[n] above did not see yet */
-  if (m->role == 0 && n - m->eq_first < HEK_MEASURE_PAIRS) {
+  if (m->role == 0 && n - m->eq_first >= HEK_EQ_HOLD - HEK_MEASURE_PAIRS &&
+      n - m->eq_first < HEK_EQ_HOLD) {
     int p;
     for (p = 0; p < 2; p++) {
       int32_t r = hek_m_eq_r(m, n, p);
       m->phase_sum[p] += r < 0 ? -(int64_t)r : r;
     }
-    if (n - m->eq_first == HEK_MEASURE_PAIRS - 1) master_main_tap(m);
+    if (n - m->eq_first == HEK_EQ_HOLD - 1) master_main_tap(m);
   }
 
   if (tag == PH_CONVERGE) {

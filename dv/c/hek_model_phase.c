@@ -77,18 +77,30 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
   (void)at_slot_start;
 }
 
-/* A failed attempt at a slot start, with b the LFSR before this slot's advance. */
+/* A failed attempt at a slot start, with b the LFSR before this slot's advance.
+   A slave backs off for one slot, so the master alone orders the link. */
+static int backoff(struct hek_model *m, uint32_t b) {
+  uint32_t width = hek_field(m->backoff, HEK_BACKOFF_WIDTH_MASK, HEK_BACKOFF_WIDTH_SHIFT);
+  uint32_t unit = hek_field(m->backoff, HEK_BACKOFF_UNIT_MASK, HEK_BACKOFF_UNIT_SHIFT);
+  m->backoff_slots = m->role == 1 ? 1 : (long long)(b & ((1u << width) - 1u)) * unit + 1;
+  return PH_BACKOFF;
+}
+
 static int fail_attempt(struct hek_model *m, int cause, uint32_t b) {
   m->cause = cause;
   hek_m_event(m, IRQ_ATTEMPT_FAILED);
   if (m->retries_left > 0) {
-    uint32_t width = hek_field(m->backoff, HEK_BACKOFF_WIDTH_MASK, HEK_BACKOFF_WIDTH_SHIFT);
-    uint32_t unit = hek_field(m->backoff, HEK_BACKOFF_UNIT_MASK, HEK_BACKOFF_UNIT_SHIFT);
     m->retries_left--;
-    m->backoff_slots = (long long)(b & ((1u << width) - 1u)) * unit + 1;
-    return PH_BACKOFF;
+    return backoff(m, b);
   }
   return PH_FAIL;
+}
+
+/* HOLD without a loud block: no retry is used, even at zero */
+static int hold_timeout(struct hek_model *m, uint32_t b) {
+  m->cause = CAUSE_TIMEOUT;
+  hek_m_event(m, IRQ_ATTEMPT_FAILED);
+  return backoff(m, b);
 }
 
 /* one block decision of a slave in QUIET, 1 when PROBE is due */
@@ -103,6 +115,7 @@ static int slave_quiet_block(struct hek_model *m, int loud) {
       if (loud) {
         m->slave_state = SQ_RUN;
         m->run_count = 1;
+        m->phase_slots = 0;
       }
       break;
     case SQ_RUN:
@@ -120,6 +133,7 @@ static int slave_quiet_block(struct hek_model *m, int loud) {
       } else if (m->quiet_count > 0) {
         m->slave_state = SQ_RUN;
         m->run_count = 1;
+        m->phase_slots = 0;
       }
       break;
   }
@@ -185,10 +199,12 @@ void hek_m_slot_transition(struct hek_model *m) {
             if ((uint32_t)m->quiet_count >= blocks) passed = 1;
           }
         }
-        /* a quiet window that completes in the timeout slot wins */
+        /* A quiet window that completes in the timeout slot wins. A slave's
+           timer restarts on entering RUN and does not run in SEEK_LOUD. */
         if (passed) {
           next = PH_PROBE;
-        } else if (m->phase_slots >= (long long)timeout * 1024) {
+        } else if (m->phase_slots >= (long long)timeout * 1024 &&
+                   !(m->role == 1 && m->slave_state == SQ_SEEK_LOUD)) {
           next = fail_attempt(m, CAUSE_BUSY, b);
         }
         break;
@@ -218,7 +234,7 @@ void hek_m_slot_transition(struct hek_model *m) {
         uint32_t timeout = hek_field(m->peer, HEK_PEER_TIMEOUT_MASK, HEK_PEER_TIMEOUT_SHIFT);
         if (needed == 0) needed = 1;
         if (block_due && block.epoch == m->energy_epoch) {
-          uint32_t thr = hek_field(m->quiet, HEK_QUIET_THR_MASK, HEK_QUIET_THR_SHIFT);
+          uint32_t thr = hek_field(m->resid, HEK_RESID_THR_MASK, HEK_RESID_THR_SHIFT);
           if (block.value > (long long)thr) {
             m->peer_count++;
             if ((uint32_t)m->peer_count >= needed) next = PH_CONVERGE;
@@ -228,7 +244,7 @@ void hek_m_slot_transition(struct hek_model *m) {
         }
         /* a loud block decided in the timeout slot wins */
         if (next == old && m->peer_count == 0 && m->phase_slots >= (long long)timeout * 1024) {
-          next = fail_attempt(m, CAUSE_TIMEOUT, b);
+          next = hold_timeout(m, b);
         }
         break;
       }

@@ -116,7 +116,7 @@ function automatic void regs_init();
   // nothing is captured at reset, so VALID is clear and DATA is open
   addr_coef_data = add_reg("HEK_COEF_DATA", AccRo, 32'h0, 32'hFFF0_0000, 32'h800F_FFFF, '0);
   addr_dc_cfg = add_reg("HEK_DC_CFG", AccRw, 32'hE, '1, 32'hF, 32'hF);
-  addr_peer = add_reg("HEK_PEER", AccRw, 32'h0020_4230, '1, 32'h00FF_F3FF, 32'h00FF_F3FF, 'h68);
+  addr_peer = add_reg("HEK_PEER", AccRw, 32'h0020_4224, '1, 32'h00FF_F3FF, 32'h00FF_F3FF, 'h68);
 endfunction
 
 function automatic int reg_index(int addr);

@@ -67,8 +67,8 @@ always @(posedge clk) begin : far_end_manager
 end
 
 // HEK_PEER for a far end that starts at HOLD entry: no slave probes here, so
-// the default window of 560 blocks, sized for a slave's whole probe and
-// residual check, would only add some 36,000 slots to every master startup.
+// the default window of 548 blocks, sized for a slave's whole probe and
+// residual check, would only add some 35,000 slots to every master startup.
 // Two loud blocks end HOLD, and a slave needs two quiet blocks after the stand-in.
 localparam logic [31:0] TestPeer = 32'h0002_4002;
 

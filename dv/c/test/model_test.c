@@ -346,6 +346,14 @@ static void stand_in_probe(void) {
   far_windows = 0;
 }
 
+/* These tests pass the residual check with the far end on and RESID_THR at its
+   top, which HOLD also uses for its loud blocks, so a master gets the reset
+   value back once in HOLD. */
+static void hold_threshold(void) {
+  run_until_phase(9, 400000);
+  write_reg(HEK_RESID, 0x00700040u);
+}
+
 /* register map after reset */
 static void test_reset_values(void) {
   static const struct {
@@ -357,7 +365,7 @@ static void test_reset_values(void) {
       {0x24, 0x007A0040u}, {0x28, 16},          {0x2C, 0x00400A30u}, {0x30, 0x40001000u},
       {0x34, 0x4004ACE1u}, {0x38, 0x000DCCABu}, {0x3C, 0x0006C4A2u}, {0x40, 0x0006C4A2u},
       {0x44, 0x00000D03u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x58, 0x7FFFu},
-      {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204230u},
+      {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204224u},
   };
   size_t i;
   unsigned mask;
@@ -673,6 +681,7 @@ static void test_equalizer_start(void) {
   far_on = 1;
   far_amplitude = 100.0;
   keep_eq = 1;
+  hold_threshold();
   run_until_phase(5, 400000);
   run(10 * 10);
   CHECK(eqin_count >= 20 && ffe_count >= 6 && slicer_count >= 6, "eq streams %d %d %d",
@@ -993,6 +1002,7 @@ static void test_timing_loop(int role) {
   far_on = 3;
   far_amplitude = 100.0;
   far_alpha = plan[0].alpha;
+  if (role == 0) hold_threshold();
   run_until_phase(5, 400000);
   CHECK(hek_model_phase() == 5, "role %d: no CONVERGE", role);
   mc = phase_start[5];
@@ -1040,7 +1050,7 @@ static void test_timing_loop(int role) {
 }
 
 /* a master on a clean line, up to its first HOLD slot, which is returned */
-static long long master_to_hold(unsigned peer, long long *first_filter) {
+static long long master_to_hold(unsigned peer, unsigned retries, long long *first_filter) {
   long long p0;
   long long h0;
   start_over();
@@ -1051,7 +1061,7 @@ static long long master_to_hold(unsigned peer, long long *first_filter) {
   run(50);
   write_reg(HEK_QUIET, 0x40010010u);
   write_reg(PEER_ADDR, peer);
-  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (retries << 4));
   run_until_phase(2, 20000);
   p0 = phase_start[2];
   /* filter from L + 32891, 2^10 settling slots, 16 residual blocks, then n + 2 */
@@ -1084,7 +1094,7 @@ static void test_hold(void) {
   /* The far end from the first HOLD slot, one loud block is enough. The noise
      makes the last LOAD residual, which the first HOLD slot would step on,
      nonzero. */
-  h0 = master_to_hold(0x00201001u, &first);
+  h0 = master_to_hold(0x00201001u, 1, &first);
   noise = 4.0;
   far_on = 2;
   far_window_add(h0, MAX_SLOTS);
@@ -1123,7 +1133,7 @@ static void test_hold(void) {
   CHECK(!taps_equal(before), "no EC tap changed in slot m_c + 1");
 
   /* the timeout does not fire once a loud block has come (block 14, decided at h0 + 961) */
-  h0 = master_to_hold(0x00201002u, &first);
+  h0 = master_to_hold(0x00201002u, 1, &first);
   far_on = 2;
   far_window_add(h0 + 14 * 64, MAX_SLOTS);
   run_until_phase(5, 4000000);
@@ -1132,7 +1142,7 @@ static void test_hold(void) {
   CHECK(slot_phase[h0 + 1024] == 9, "phase %d at h0 + 1024", slot_phase[h0 + 1024]);
 
   /* no loud block before PEER_TIMEOUT * 1024 slots, the timeout written in HOLD */
-  h0 = master_to_hold(0x00204002u, &first);
+  h0 = master_to_hold(0x00204002u, 1, &first);
   far_on = 2;
   far_window_add(h0 + 15 * 64, MAX_SLOTS);
   run_until_phase(9, 4000000);
@@ -1141,20 +1151,35 @@ static void test_hold(void) {
   run_until_phase(7, 20000 * 12);
   CHECK(phase_start[7] == h0 + 1024, "BACKOFF %lld slots after HOLD, expected 1024",
         phase_start[7] - h0);
-  CHECK(hek_model_cause() == 4 && events[2] == 1, "HOLD timeout: cause %d, %lld failed attempts",
-        hek_model_cause(), events[2]);
+  CHECK(hek_model_cause() == 4 && events[2] == 1 && hek_model_retries_left() == 1,
+        "HOLD timeout: cause %d, %lld failed attempts, %d retries left", hek_model_cause(),
+        events[2], hek_model_retries_left());
+
+  /* HOLD's loud blocks are above RESID_THR, not QUIET_THR, and its timeout
+     backs off even with no retry left */
+  h0 = master_to_hold(0x00201002u, 0, &first);
+  far_on = 2;
+  far_window_add(h0, MAX_SLOTS);
+  run_until_phase(9, 4000000);
+  write_reg(HEK_RESID, 0x007AFFFFu);
+  run_until_phase(7, 20000 * 12);
+  CHECK(phase_start[7] == h0 + 1024 && hek_model_cause() == 4 && hek_model_retries_left() == 0,
+        "HOLD under RESID_THR: BACKOFF %lld slots after HOLD, cause %d, %d retries left",
+        phase_start[7] - h0, hek_model_cause(), hek_model_retries_left());
 
   /* a quiet block after the count started: blocks 2 and 3 loud, block 4 quiet */
-  h0 = master_to_hold(0x00204005u, &first);
+  h0 = master_to_hold(0x00204005u, 1, &first);
   far_on = 2;
   far_window_add(h0 + 128, h0 + 256);
   run_until_phase(7, 4000000);
   CHECK(phase_start[7] == h0 + 321, "BACKOFF %lld slots after HOLD, expected 321",
         phase_start[7] - h0);
-  CHECK(hek_model_cause() == 4, "quiet block in HOLD: cause %d", hek_model_cause());
+  CHECK(hek_model_cause() == 4 && hek_model_retries_left() == 0,
+        "quiet block in HOLD: cause %d, %d retries left", hek_model_cause(),
+        hek_model_retries_left());
 
   /* a spacing violation in HOLD fails the attempt at the next slot start */
-  h0 = master_to_hold(0x00204005u, &first);
+  h0 = master_to_hold(0x00204005u, 1, &first);
   run_until_phase(9, 4000000);
   run(200);
   next_pair_delta = 3;
@@ -1167,16 +1192,16 @@ static void test_hold(void) {
 }
 
 /* a slave in QUIET; returns its first QUIET slot with the far end off */
-static long long slave_to_quiet(unsigned peer) {
+static long long slave_to_quiet(unsigned peer, unsigned timeout) {
   start_over();
   offset = 1.0;
   far_amplitude = 300.0;
   run(50);
   write_reg(HEK_CTRL, 0x00003101u);
   /* a threshold well above the DC loop's settling after a loud run */
-  write_reg(HEK_QUIET, 0xFF011000u);
+  write_reg(HEK_QUIET, (timeout << 24) | 0x00011000u);
   write_reg(PEER_ADDR, peer);
-  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
   run_until_phase(1, 100);
   far_on = 1;
   return phase_start[1];
@@ -1184,9 +1209,9 @@ static long long slave_to_quiet(unsigned peer) {
 
 static void expect_probe(const char *name, long long q0, long long blocks) {
   run_until_phase(2, 80000 * 12);
-  CHECK(hek_model_phase() == 2 && phase_start[2] == q0 + 64 * blocks + 1,
-        "slave %s: PROBE %lld slots after QUIET, expected %lld", name, phase_start[2] - q0,
-        64 * blocks + 1);
+  CHECK(hek_model_phase() == 2 && phase_start[2] == q0 + 64 * blocks + 1 && events[2] == 0,
+        "slave %s: PROBE %lld slots after QUIET, expected %lld, %lld failed attempts", name,
+        phase_start[2] - q0, 64 * blocks + 1, events[2]);
 }
 
 /* the slave's four QUIET states, with blocks counted from the first QUIET slot */
@@ -1194,37 +1219,62 @@ static void test_slave_quiet(void) {
   long long q0;
 
   /* one quiet block, 512 loud (2 to 513), two quiet */
-  q0 = slave_to_quiet(0x00024230u);
+  q0 = slave_to_quiet(0x00024224u, 255);
   far_window_add(q0 + 128, q0 + 64 * 514);
   expect_probe("plain", q0, 516);
 
   /* SLAVE_QUIET 0 acts as 1 */
-  q0 = slave_to_quiet(0x00004230u);
+  q0 = slave_to_quiet(0x00004224u, 255);
   far_window_add(q0 + 128, q0 + 64 * 514);
   expect_probe("SLAVE_QUIET 0", q0, 515);
 
   /* 511 loud blocks do not arm, a later run of 512 does */
-  q0 = slave_to_quiet(0x00024230u);
+  q0 = slave_to_quiet(0x00024224u, 255);
   far_window_add(q0 + 128, q0 + 64 * 513);
   far_window_add(q0 + 64 * 520, q0 + 64 * 1032);
   expect_probe("511 then 512", q0, 1034);
 
   /* loud at entry: 600 loud blocks count for nothing until a quiet one */
-  q0 = slave_to_quiet(0x00024230u);
+  q0 = slave_to_quiet(0x00024224u, 255);
   far_window_add(q0, q0 + 64 * 600);
   far_window_add(q0 + 64 * 610, q0 + 64 * 1122);
   expect_probe("loud at entry", q0, 1124);
 
   /* armed, one quiet block, then loud: a new run of 512 is needed */
-  q0 = slave_to_quiet(0x00024230u);
+  q0 = slave_to_quiet(0x00024224u, 255);
   far_window_add(q0 + 128, q0 + 64 * 514);
   far_window_add(q0 + 64 * 515, q0 + 64 * 1027);
   expect_probe("armed then loud", q0, 1029);
 
   /* armed, loud blocks before any quiet one keep it armed */
-  q0 = slave_to_quiet(0x00024230u);
+  q0 = slave_to_quiet(0x00024224u, 255);
   far_window_add(q0 + 128, q0 + 64 * 517);
   expect_probe("armed and still loud", q0, 519);
+
+  /* no timeout in SEEK_LOUD: 700 blocks of silence, then a run of 512 */
+  q0 = slave_to_quiet(0x00024224u, 40);
+  far_window_add(q0 + 64 * 700, q0 + 64 * 1212);
+  expect_probe("long wait", q0, 1214);
+
+  /* the timer restarts on entering RUN (block 2, decided at q0 + 193), and a
+     slave backs off for one slot */
+  q0 = slave_to_quiet(0x00024224u, 1);
+  far_window_add(q0 + 128, MAX_SLOTS);
+  run_until_phase(7, 3000 * 12);
+  CHECK(phase_start[7] == q0 + 193 + 1024 && hek_model_cause() == 1,
+        "slave timeout in RUN: BACKOFF %lld slots after QUIET, cause %d", phase_start[7] - q0,
+        hek_model_cause());
+  run_until_phase(1, 100);
+  CHECK(phase_start[1] == q0 + 193 + 1025, "slave BACKOFF lasted %lld slots",
+        phase_start[1] - phase_start[7]);
+
+  /* the timeout runs in SEEK_QUIET */
+  q0 = slave_to_quiet(0x00024224u, 1);
+  far_window_add(q0, MAX_SLOTS);
+  run_until_phase(7, 3000 * 12);
+  CHECK(phase_start[7] == q0 + 1024 && hek_model_cause() == 1,
+        "slave timeout in SEEK_QUIET: BACKOFF %lld slots after QUIET, cause %d",
+        phase_start[7] - q0, hek_model_cause());
 
   /* the master's QUIET_BLOCKS of 0 acts as 1: a loud first block does not pass */
   start_over();
@@ -1244,7 +1294,8 @@ static int tap_input(long long mc, long long m, int i) {
   return n < mc ? 0 : eq_r[n][1 - (i & 1)];
 }
 
-/* master mode: the unit main tap moves to the stronger phase after 256 pairs */
+/* master mode: the unit main tap moves to the phase that was stronger over the
+   last 256 pairs of the equalizer's hold */
 static void test_main_tap(int main_tap, int role) {
   long long mc;
   long long a[2] = {0, 0};
@@ -1268,36 +1319,39 @@ static void test_main_tap(int main_tap, int role) {
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   if (role == 1) stand_in_probe();
   run_until_phase(role == 1 ? 4 : 9, 4000000);
+  if (role == 0) write_reg(HEK_RESID, 0x00700040u);
   /* phase 0 carries half of two symbols, phase 1 a whole one */
   far_on = 2;
   run_until_phase(5, 4000000);
   mc = phase_start[5];
-  run_to_slot(mc + 258);
+  run_to_slot(mc + 1026);
 
-  for (n = mc; n < mc + 256; n++) {
+  for (n = mc + 768; n < mc + 1024; n++) {
     if (eq_seen[n] != 3) missing++;
     a[0] += abs(eq_r[n][0]);
     a[1] += abs(eq_r[n][1]);
   }
-  CHECK(missing == 0, "%d of the first 256 pairs without both inputs", missing);
+  CHECK(missing == 0, "%d of pairs m_c + 768..1023 without both inputs", missing);
   if (role == 0 && a[1 - own] > a[own]) moved = main_tap == 15 ? 14 : main_tap + 1;
-  printf("main tap %d, role %d: A_0 %lld, A_1 %lld, tap %d from m_c + 256\n", main_tap, role,
+  printf("main tap %d, role %d: A_0 %lld, A_1 %lld, tap %d from m_c + 1024\n", main_tap, role,
          a[0], a[1], moved);
   CHECK(a[1] > a[0], "main tap %d: the far end is not stronger on phase 1", main_tap);
 
-  CHECK(z_of[mc + 255] == tap_input(mc, mc + 255, main_tap), "main tap %d: z[m_c + 255] %d",
-        main_tap, z_of[mc + 255]);
-  for (m = mc + 256; m <= mc + 257; m++) {
+  for (m = mc; m < mc + 1024; m++) {
+    if (z_of[m] != tap_input(mc, m, main_tap)) bad++;
+  }
+  CHECK(bad == 0, "main tap %d, role %d: %d of z[m_c..m_c + 1023] not on tap %d", main_tap, role,
+        bad, main_tap);
+  bad = 0;
+  for (m = mc + 1024; m <= mc + 1025; m++) {
     if (z_of[m] != tap_input(mc, m, moved)) bad++;
   }
-  CHECK(bad == 0, "main tap %d, role %d: z[m_c + 256..257] not on tap %d", main_tap, role, moved);
+  CHECK(bad == 0, "main tap %d, role %d: z[m_c + 1024..1025] not on tap %d", main_tap, role,
+        moved);
 
   /* both modes hold the updates driven by err[k] for k - m_c < 1024 */
-  run_to_slot(mc + 1026);
   CHECK(taps_at_start(moved), "main tap %d, role %d: taps at m_c + 1026 are not a unit tap %d",
         main_tap, role, moved);
-  CHECK(z_of[mc + 1025] == tap_input(mc, mc + 1025, moved), "main tap %d: z[m_c + 1025] %d",
-        main_tap, z_of[mc + 1025]);
   run_to_slot(mc + 1027);
   CHECK(!taps_at_start(moved), "main tap %d, role %d: no update from err[m_c + 1024]", main_tap,
         role);
