@@ -204,7 +204,7 @@ struct hek_model {
   long long command_cycle;
   long long phase_slots;
   uint32_t lfsr;
-  long long backoff_slots;
+  long long backoff_draw;
   int latency;
   int role;
   uint32_t pn_attempt_seed;

@@ -81,8 +81,7 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
    A slave backs off for one slot, so the master alone orders the link. */
 static int backoff(struct hek_model *m, uint32_t b) {
   uint32_t width = hek_field(m->backoff, HEK_BACKOFF_WIDTH_MASK, HEK_BACKOFF_WIDTH_SHIFT);
-  uint32_t unit = hek_field(m->backoff, HEK_BACKOFF_UNIT_MASK, HEK_BACKOFF_UNIT_SHIFT);
-  m->backoff_slots = m->role == 1 ? 1 : (long long)(b & ((1u << width) - 1u)) * unit + 1;
+  m->backoff_draw = m->role == 1 ? 0 : (long long)(b & ((1u << width) - 1u));
   return PH_BACKOFF;
 }
 
@@ -267,7 +266,11 @@ void hek_m_slot_transition(struct hek_model *m) {
         }
         break;
       case PH_BACKOFF:
-        if (m->phase_slots >= m->backoff_slots) next = PH_QUIET;
+        /* UNIT is read in every slot */
+        if (m->phase_slots >= m->backoff_draw * (long long)hek_field(m->backoff, HEK_BACKOFF_UNIT_MASK,
+                                                                  HEK_BACKOFF_UNIT_SHIFT) + 1) {
+          next = PH_QUIET;
+        }
         break;
       default:
         break;

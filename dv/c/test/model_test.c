@@ -656,8 +656,16 @@ static void test_backoff(void) {
   run_until_phase(1, 2000 * 12);
   CHECK(last_slot - fail_slot == length, "BACKOFF lasted %lld slots, LFSR gives %lld",
         last_slot - fail_slot, length);
+  /* UNIT is read in every slot: a write in the first BACKOFF slot sets the length */
   run_until_phase(7, 20000 * 10);
+  fail_slot = last_slot;
+  b = 0xACE1u;
+  for (s = 1; s < fail_slot; s++) b = lfsr_reference(b);
+  write_reg(HEK_BACKOFF, 0x0104ACE1u);
   run_until_phase(1, 2000 * 12);
+  CHECK(last_slot - fail_slot == (long long)(b & 15u) + 1,
+        "BACKOFF with UNIT 1 written in it lasted %lld slots, LFSR gives %lld",
+        last_slot - fail_slot, (long long)(b & 15u) + 1);
   run_until_phase(8, 20000 * 10);
   CHECK(hek_model_phase() == 8 && events[2] == 3 && events[3] == 1,
         "phase %d after the retries, %lld failed attempts", hek_model_phase(), events[2]);
