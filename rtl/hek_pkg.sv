@@ -69,6 +69,14 @@ package hek_pkg;
     PhHold = 4'd9
   } hek_phase_e;
 
+  // states of a slave's QUIET phase
+  typedef enum logic [1:0] {
+    SlaveSeekQuiet = 2'd0,
+    SlaveSeekLoud = 2'd1,
+    SlaveRun = 2'd2,
+    SlaveArmed = 2'd3
+  } hek_slave_quiet_e;
+
   typedef enum logic [2:0] {
     CauseNone = 3'd0,
     CauseBusy = 3'd1,
@@ -368,5 +376,14 @@ package hek_pkg;
     end
     return gears.g2.shift;
   endfunction
+
+  // from hek_ffe to hek_timing: the detector product u = (b * (a - c)) >>> 4, or in
+  // master mode a term of the main tap's phase measurement, value plus carry
+  typedef struct packed {
+    logic valid;
+    logic measure;
+    logic carry;
+    logic signed [2*EqWidth-4:0] value;
+  } hek_detector_t;
 
 endpackage
