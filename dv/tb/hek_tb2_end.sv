@@ -145,6 +145,13 @@ module hek_tb2_end #(
   real snr_error_sum;
   longint snr_count;
 
+  // slicer SNR in CONVERGE over blocks of 4,096 symbols, the last full block kept
+  localparam int ConvergeBlock = 4096;
+  real converge_error_sum;
+  int converge_count;
+  real converge_last_snr = -999.0;
+  int converge_blocks;
+
   // firmware
   bit firmware_on;
   bit firmware_busy;
@@ -433,6 +440,16 @@ module hek_tb2_end #(
     if (dut.slicer.valid) begin
       observe(SSlicer, 0, longint'($signed(dut.slicer.q)), longint'($signed(dut.slicer.d)),
               longint'($signed(dut.slicer.err)));
+      if (phase == PhConverge) begin
+        converge_error_sum += real'($signed(dut.slicer.err)) * real'($signed(dut.slicer.err));
+        converge_count++;
+        if (converge_count == ConvergeBlock) begin
+          converge_last_snr = slicer_snr_db(converge_error_sum, longint'(converge_count));
+          converge_blocks++;
+          converge_error_sum = 0.0;
+          converge_count = 0;
+        end
+      end
       if (snr_on && dut.slicer.data) begin
         snr_error_sum += real'($signed(dut.slicer.err)) * real'($signed(dut.slicer.err));
         snr_count++;
@@ -441,6 +458,14 @@ module hek_tb2_end #(
     if (pcs_rx_valid) observe(SDecision, 0, 0, longint'(pam3_value(pcs_rx_symbol)), 0);
     if (pi_step) observe(SStep, slot_now, longint'(pi_dir), 0, 0);
     if (phase != prev_phase) begin
+      if (prev_phase == PhConverge) begin
+        $display(
+            "NOTE %s cycle %0d: CONVERGE ends after %0d blocks of %0d symbols, slicer SNR %0.2f dB in the last",
+            name, cycle, converge_blocks, ConvergeBlock, converge_last_snr);
+      end
+      converge_error_sum = 0.0;
+      converge_count = 0;
+      converge_blocks = 0;
       phase_log.push_back(int'(phase));
       phase_log_cycle.push_back(cycle);
       if (phase == PhData) data_entry_slot = attempt_now;
