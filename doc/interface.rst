@@ -379,8 +379,10 @@ cut. This is always a spacing violation, so the phase ends at the next slot star
 The pass of a cut slot stops with the slot and delivers no estimate. est is then
 zero for both samples of its pair, even in a filter slot, and the slot has no
 update cycles. A cut correlation, sum or load pass leaves the bank words undefined
-until the first correlation pass of the next attempt. A cut TDR slot ends the scan
-without a result, so ``TDR_DONE`` is not set and ``HEK_TDR`` keeps its value.
+until the first correlation pass of the next attempt. A TDR slot whose phase-1 strobe
+comes before slot cycle 7 ends the scan without a result, so ``TDR_DONE`` is not set and
+``HEK_TDR`` keeps its value. A TDR slot of 8 cycles still reads all eight words, so the
+scan completes if it was the last one.
 
 Gears
 ~~~~~
