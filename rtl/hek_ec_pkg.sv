@@ -32,16 +32,16 @@ package hek_ec_pkg;
     PassFilter    = 3'd5
   } hek_pass_e;
 
-  // Each lane adds the operand on plus, subtracts it on minus and starts from zero on first.
-  // In a product pass plus and minus give the sign of the lane's tree input instead, with
-  // the operand at zero so that the words pass unchanged.
+  // Each lane adds the operand on plus and subtracts it on minus, from zero on first. In a
+  // product pass plus and minus give the sign of the lane's tree input instead, with the
+  // operand at zero so that the words pass unchanged.
   typedef struct packed {
     logic shift;
     hek_alu_op_e alu_op;
     logic signed [WordWidth-1:0] operand;
     logic [NumLanes-1:0] plus;
     logic [NumLanes-1:0] minus;
-    logic [NumLanes-1:0] first;
+    logic first;
     hek_tree_op_e tree_op;
     logic [LaneIndexWidth-1:0] lane;
     logic acc_phase;

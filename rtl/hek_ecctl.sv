@@ -26,9 +26,9 @@ module hek_ecctl
 
   `include "hek_assert.svh"
 
-  // TX history: pre-delay of 7 symbols, then the 97 symbols the lanes pick from
+  // TX history: pre-delay of 7 symbols, then the 98 symbols the lanes pick from
   localparam int unsigned PreDepth = 7;
-  localparam int unsigned HistDepth = EcSpan + 1;
+  localparam int unsigned HistDepth = EcSpan + 2;
   localparam int unsigned SymPerLane = BankDepth / 2;
   localparam int unsigned PickWidth = 3;
 
@@ -131,6 +131,8 @@ module hek_ecctl
   hek_sym_t pre_q[PreDepth];
   hek_sym_t hist_q[HistDepth];
   hek_sym_t hist_entry;
+  logic hist_shift;
+  logic hist_moved;
 
   // samples
   logic signed [AdcWidth-1:0] sample_next_q;
@@ -290,7 +292,13 @@ module hek_ecctl
   assign echo0_next = slot_seen_q && !slot_end && slot_i.slot_cycle == 4'(PassCycles - 1);
   assign echo1_next = step_q.cmd.echo_valid && !step_q.cmd.echo_phase;
 
-  // TX history shifts in the last cycle of a slot, so that it is aligned at slot cycle 0
+  // The TX history shifts at the end of slot cycle 7, once the lane commands of cycles 0 to 7
+  // are out, so the next slot's first cycle reads it aligned, whatever the slot length. A
+  // slot cut before cycle 7 shifts at its end. The second update cycle picks one lower.
+  assign hist_shift = slot_i.slot_cycle == 4'(PassCycles - 1)
+      || (slot_end && slot_i.slot_cycle < 4'(PassCycles - 1));
+  assign hist_moved = slot_i.slot_cycle >= 4'(PassCycles);
+
   always_comb begin
     hist_entry = tx_pending_q;
     for (int unsigned index = 1; index <= PreDepth; index++) begin
@@ -301,7 +309,7 @@ module hek_ecctl
   end
 
   always_ff @(posedge clk_i) begin
-    if (slot_end) begin
+    if (hist_shift) begin
       tx_pending_q <= '0;
       pre_q[0] <= tx_pending_q;
       for (int unsigned index = 1; index < PreDepth; index++) begin
@@ -518,7 +526,8 @@ module hek_ecctl
   end
 
   // per-lane symbol: the filter uses x[s-1-L-j], correlation and LMS x[s-2-L-j]
-  assign pick = PickWidth'(head_next[WordIndexWidth-1:1]) + PickWidth'(next_pass != PassFilter);
+  assign pick = PickWidth'(head_next[WordIndexWidth-1:1]) + PickWidth'(next_pass != PassFilter)
+      + PickWidth'(update_next && hist_moved);
 
   // lane command of the next cycle
   always_comb begin
@@ -531,7 +540,7 @@ module hek_ecctl
       PassCorrelate: begin
         step_d.cmd.alu_op  = window_first ? AluFirst : AluAdd;
         step_d.cmd.operand = WordWidth'(sample_q[phase_next]);
-        step_d.cmd.first   = {NumLanes{window_first}};
+        step_d.cmd.first   = window_first;
       end
       PassLoad: begin
         step_d.cmd.alu_op  = AluLoad;
@@ -560,19 +569,12 @@ module hek_ecctl
     end
     step_d.capture = read_capture && !coef_req_i.start;
 
-    // The symbol of lane l is x[s - 1 - L - 4l - pick]. In a slot's last cycle the history
-    // shifts under the pick, so it reads one entry lower.
+    // the symbol of lane l is hist_q[4l + pick]
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       symbol[lane] = '0;
-      for (int unsigned offset = 0; offset <= SymPerLane; offset++) begin
+      for (int unsigned offset = 0; offset <= SymPerLane + 1; offset++) begin
         if (pick == PickWidth'(offset)) begin
-          if (!slot_end) begin
-            symbol[lane] = hist_q[SymPerLane*lane+offset];
-          end else if (SymPerLane * lane + offset == 0) begin
-            symbol[lane] = hist_entry;
-          end else begin
-            symbol[lane] = hist_q[SymPerLane*lane+offset-1];
-          end
+          symbol[lane] = hist_q[SymPerLane*lane+offset];
         end
       end
       if (next_pass == PassSum) begin

@@ -52,7 +52,7 @@ module hek_lanes
 
     // ALU, the lane's own command bits pick add, subtract or nothing
     assign load = lane_cmd_i.alu_op == AluLoad;
-    assign base = lane_cmd_i.first[lane] ? WordWidth'(0) : head;
+    assign base = lane_cmd_i.first ? WordWidth'(0) : head;
     assign addend = (lane_cmd_i.operand & $signed(
         {WordWidth{lane_cmd_i.plus[lane]}}
     )) | (operand_inverse & $signed(
@@ -144,9 +144,8 @@ module hek_lanes
                              |-> acc_next <= AccMax && acc_next >= AccMin)
   // A bank is written only at its tail and only while it shifts, and a product pass holds it.
   `HEK_ASSERT(a_write_with_shift, lane_cmd_i.alu_op != AluHold |-> lane_cmd_i.shift)
-  `HEK_ASSERT(
-      a_product_holds,
-      lane_cmd_i.tree_op == TreeProduct |-> lane_cmd_i.operand == '0 && lane_cmd_i.first == '0)
+  `HEK_ASSERT(a_product_holds,
+              lane_cmd_i.tree_op == TreeProduct |-> lane_cmd_i.operand == '0 && !lane_cmd_i.first)
   `HEK_ASSERT(a_sign_once, (lane_cmd_i.plus & lane_cmd_i.minus) == '0)
   `HEK_ASSERT(a_select_loads, lane_cmd_i.tree_op == TreeSelect |-> lane_cmd_i.acc_first)
   `HEK_ASSERT_KNOWN(a_cmd_known, {lane_cmd_i.shift, lane_cmd_i.alu_op, lane_cmd_i.tree_op})
