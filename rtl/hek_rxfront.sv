@@ -32,7 +32,6 @@ module hek_rxfront
   localparam int unsigned DcFracWidth = 12;
   localparam int unsigned DcAccWidth = DcWidth + DcFracWidth;
   localparam int unsigned DcStepWidth = ResidWidth + DcFracWidth;
-  localparam int unsigned DcSplit = 16;
   localparam int unsigned GainWidth = ResidWidth + 4;
   localparam int unsigned GainFixedShift = 4;
   localparam int unsigned ScaledWidth = GainWidth - GainFixedShift;
@@ -338,18 +337,10 @@ module hek_rxfront
   logic [DcFracWidth-1:0] dc_frac_d;
   logic signed [DcStepWidth-1:0] dc_step;
   logic signed [DcAccWidth:0] dc_sum;
-  logic [DcSplit:0] dc_low;
-  logic [DcAccWidth-DcSplit:0] dc_high[2];
   logic dc_track;
 
-  assign dc_step = (DcStepWidth'(resid_o.value) <<< DcFracWidth) >>> dc_shift_q;
-  // The sum is carry-select above bit 16, because a ripple over 33 bits misses the cycle.
-  assign dc_low = {1'b0, dc_q[DcSplit-DcFracWidth-1:0], dc_frac_q} + {1'b0, dc_step[DcSplit-1:0]};
-  assign dc_high[0] = {dc_q[DcWidth-1], dc_q[DcWidth-1:DcSplit-DcFracWidth]}
-      + (DcAccWidth - DcSplit + 1)'(dc_step[DcStepWidth-1:DcSplit]);
-  assign dc_high[1] = {dc_q[DcWidth-1], dc_q[DcWidth-1:DcSplit-DcFracWidth]}
-      + (DcAccWidth - DcSplit + 1)'(dc_step[DcStepWidth-1:DcSplit]) + 1'b1;
-  assign dc_sum = $signed({dc_high[dc_low[DcSplit]], dc_low[DcSplit-1:0]});
+  assign dc_step  = (DcStepWidth'(resid_o.value) <<< DcFracWidth) >>> dc_shift_q;
+  assign dc_sum   = (DcAccWidth + 1)'($signed({dc_q, dc_frac_q})) + (DcAccWidth + 1)'(dc_step);
   assign dc_track = dc_track_q && !dc_seed_i.valid;
 
   always_comb begin
@@ -392,17 +383,12 @@ module hek_rxfront
   assign gain_mantissa = agc_code_q[2:0];
   assign gain_shift = agc_code_q[5:3];
 
+  // one sum of the mantissa terms, so that they are added as a tree
   always_comb begin
-    gain_product = GainWidth'(resid_o.value) <<< 3;
-    if (gain_mantissa[2]) begin
-      gain_product = gain_product + (GainWidth'(resid_o.value) <<< 2);
-    end
-    if (gain_mantissa[1]) begin
-      gain_product = gain_product + (GainWidth'(resid_o.value) <<< 1);
-    end
-    if (gain_mantissa[0]) begin
-      gain_product = gain_product + GainWidth'(resid_o.value);
-    end
+    gain_product = (GainWidth'(resid_o.value) <<< 3)
+        + (gain_mantissa[2] ? GainWidth'(resid_o.value) <<< 2 : GainWidth'(0))
+        + (gain_mantissa[1] ? GainWidth'(resid_o.value) <<< 1 : GainWidth'(0))
+        + (gain_mantissa[0] ? GainWidth'(resid_o.value) : GainWidth'(0));
     gain_scaled = ScaledWidth'(gain_product >>> GainFixedShift) >>> (~gain_shift);
     gain_out = sat_eq(gain_scaled);
   end
