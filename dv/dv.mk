@@ -67,3 +67,62 @@ unit:
 # the planted test bugs of dv/mutants, each against the test in its row
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
+
+# Studies on the double-precision twin (gcc -O2, no testbench)
+#   make twin-tail JOBS=2      echo tail beyond the span, every cable, three seeds
+#   make twin-master JOBS=2    master-mode far-end phase sweep with the main-tap rule
+#   make twin-timing JOBS=2    Gardner against Mueller-Muller, slave mode, c1000 at +-100 ppm
+TWIN_DIR := $(BUILD)/twin
+TWIN_CFLAGS := -O2 -std=c11 -Wall -Wextra -Isw -Idv/c
+TWIN_LIB := dv/c/hek_channel.c $(wildcard dv/c/hek_model*.c) dv/c/hek_twin.c
+TWIN_SEEDS ?= 7 11 13
+TWIN_TAIL_SHIFT ?= 4
+TWIN_CABLES ?= c1000 c300_stub short c_tail c1000_open
+TWIN_FAR_CABLES ?= c_noecho short c300_stub c1000 c_tail
+TWIN_PHASES ?= 0 0.125 0.25 0.375 0.5 0.625 0.75 0.875
+TWIN_RULE ?= spec
+TWIN_MAIN_PAIRS ?= 256
+TWIN_MAIN_HOLD ?= 1024
+TWIN_MASTER_SEED ?= 1
+
+$(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
+	@mkdir -p $(dir $@)
+	$(DPI_CC) $(TWIN_CFLAGS) $(TWIN_LIB) $< -lm -o $@
+
+.PHONY: twin-tail twin-master twin-timing
+# designs: none, the buildable rule (gain from the last taps, fixed point) in
+# both starts, its float twin, and the least-squares gain from the table as a
+# ceiling that no gain rule can pass
+twin-tail: $(TWIN_DIR)/tail_study
+	@$< --header 1
+	@for cable in $(TWIN_CABLES); do for seed in $(TWIN_SEEDS); do \
+	  for design in "off" "fixed --start filter" "fixed" "float" "fixed --fraction 2" "ceiling"; do \
+	    echo "--cable $$cable --seed $$seed --shift $(TWIN_TAIL_SHIFT) --start load --design $$design"; \
+	  done; done; done | xargs -P $(JOBS) -L 1 $< > $(TWIN_DIR)/tail.rows; \
+	status=$$?; sort -s -k1,1 -k3,3 -k6,6 -k5,5n -k2,2n $(TWIN_DIR)/tail.rows; exit $$status
+
+# The twin decides DATA entry on its own slicer, and CONV_TIMEOUT is raised so
+# that the model keeps the slots running whatever the twin decides.
+twin-master: $(TWIN_DIR)/twin_study
+	@printf '%-10s %9s %8s %6s %10s %8s %8s %8s\n' cable far_phase main_tap data to_data snr_db errors symbols
+	@for cable in $(TWIN_FAR_CABLES); do for phase in $(TWIN_PHASES); do \
+	  echo "--cable $$cable --chan far_phase=$$phase"; done; done \
+	| xargs -P $(JOBS) -L 1 sh -c '$< --test master --seed $(TWIN_MASTER_SEED) --symbols 50000 --follow twin \
+	    --main-rule $(TWIN_RULE) --main-pairs $(TWIN_MAIN_PAIRS) --main-hold $(TWIN_MAIN_HOLD) \
+	    --write CONVERGE=0x00400AFF "$$@" > $(TWIN_DIR)/master.$$$$.log \
+	    && sed -n "s/^ROW //p" $(TWIN_DIR)/master.$$$$.log | grep . && rm -f $(TWIN_DIR)/master.$$$$.log' sh \
+	  > $(TWIN_DIR)/master.rows; status=$$?; sort -s -k1,1 -k2,2n $(TWIN_DIR)/master.rows; exit $$status
+
+# Both detectors drive the same exact second-order loop of the specification
+# (KP_SHIFT 3, KI_SHIFT 13), and only the twin's steps reach the channel. LOSS_THR
+# is raised so that the model, which shares the slots but not the steps, cannot
+# end the run with a link loss of its own.
+TWIN_TIMING_LOOP := --loop 1 --steps twin --follow twin --timing exact=1 --timing step_bits=14 \
+  --timing integ_bits=22 --timing pacc_bits=32 --write MSE_THR=0xFFFF1000
+twin-timing: $(TWIN_DIR)/twin_study
+	@for ppm in +100 -100; do for detector in gardner:6 mueller-muller:0; do \
+	  echo "$${detector%%:*} $$ppm --timing detector=$${detector##*:}"; done; done \
+	| xargs -P $(JOBS) -L 1 sh -c 'log=$(TWIN_DIR)/timing.$$1.$$2.log; \
+	    $< --test slave --cable c1000 --seed 1 --symbols 200000 --ppm $$2 $(TWIN_TIMING_LOOP) $$3 $$4 > $$log; \
+	    sed -n "s/^RESULT /$$1 $$2 result /p; s/^LOOP /$$1 $$2 loop /p" $$log; grep -q "^LOOP closed_at" $$log' sh \
+	  > $(TWIN_DIR)/timing.rows; status=$$?; sort -s -k1,1 -k2,2 -k3,3r $(TWIN_DIR)/timing.rows; exit $$status
