@@ -177,6 +177,7 @@ module hek_ecctl
   // TDR scan
   logic tdr_start;
   logic tdr_check_q;
+  logic tdr_cut_q;
   logic [7:0] tdr_tap_q;
   logic signed [CoefWidth-1:0] tdr_value;
   logic [CoefWidth-1:0] tdr_abs_value;
@@ -611,11 +612,12 @@ module hek_ecctl
   assign tdr_abs_best = $unsigned(best_amplitude[CoefWidth-1] ? -best_amplitude : best_amplitude);
   assign tdr_replace = tdr_check_q && tdr_tap_q >= cfg_i.tdr_start
       && (best_lag == NoLag || tdr_abs_value > tdr_abs_best);
-  assign tdr_last = tdr_check_q && tdr_tap_q == 8'(NumEcTaps - 1);
+  assign tdr_last = tdr_check_q && tdr_tap_q == 8'(NumEcTaps - 1) && !tdr_cut_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tdr_check_q <= 1'b0;
+      tdr_cut_q <= 1'b0;
       tdr_tap_q <= '0;
       tdr_lag_q <= NoLag;
       tdr_amplitude_q <= '0;
@@ -623,7 +625,15 @@ module hek_ecctl
       read_target_q <= 1'b0;
     end else begin
       tdr_check_q <= step_q.tdr;
-      tdr_tap_q   <= {step_q.cmd.lane, head_q};
+
+      // An 8-cycle slot still reads its eight words, but as a cut slot it publishes nothing.
+      if (tdr_start) begin
+        tdr_cut_q <= 1'b0;
+      end else if (slot_end && plan_q == PassTdr && slot_i.slot_cycle < 4'(PassCycles)) begin
+        tdr_cut_q <= 1'b1;
+      end
+
+      tdr_tap_q <= {step_q.cmd.lane, head_q};
       if (tdr_last) begin
         tdr_lag_q <= tdr_replace ? tdr_tap_q : best_lag;
         tdr_amplitude_q <= tdr_replace ? tdr_value : best_amplitude;
