@@ -12,7 +12,9 @@ set_reset_inputs rst_ni
 if {[llength $kept] > 0} {
   set_keep_hierarchy {*}$kept
 }
-set_clock_gating -cells $clock_gate
+# Up to 32 bits behind one gate, so a bank word or a whole tap group shares one gate
+# instead of the six-bit groups that cost and drive alone would pick.
+set_clock_gating -cells $clock_gate -max_bits 32
 read_sdc $sdc
 
 synthesize
