@@ -8,20 +8,6 @@
 #include "../../sw/hek_regs.h"
 #include "hek_model.h"
 
-/* HEK_PEER, until the register header carries it */
-#ifndef HEK_PEER
-#define HEK_PEER 0x68u
-#define HEK_PEER_BLOCKS_SHIFT 0
-#define HEK_PEER_BLOCKS_MASK 0x000003FFu
-#define HEK_PEER_TIMEOUT_SHIFT 12
-#define HEK_PEER_TIMEOUT_MASK 0x0000F000u
-#define HEK_PEER_SLAVE_QUIET_SHIFT 16
-#define HEK_PEER_SLAVE_QUIET_MASK 0x00FF0000u
-#define HEK_PEER_RESET 0x00204224u
-#undef HEK_REG_COUNT
-#define HEK_REG_COUNT 27u
-#endif
-
 /* phases and causes */
 enum {
   PH_IDLE = 0,

@@ -47,21 +47,13 @@ int addr_coef_data;
 int addr_dc_cfg;
 int addr_peer;
 
-// A register that the header does not carry yet takes the offset of the
-// specification (spec_addr), with a note in the log.
 function automatic int add_reg(string name, tb_access_e access, logic [31:0] reset_value,
                                logic [31:0] reset_known, logic [31:0] read_mask,
-                               logic [31:0] write_mask, int spec_addr = -1);
+                               logic [31:0] write_mask);
   tb_reg_t entry;
   int header_reset;
-  int header_addr;
   entry.name = name;
-  if (spec_addr >= 0 && hek_dpi_find(name, header_addr) == 0) begin
-    $display("NOTE %s is not in the register header, using offset 0x%02x", name, spec_addr);
-    entry.addr = spec_addr;
-  end else begin
-    entry.addr = hek_dpi_const(name);
-  end
+  entry.addr = hek_dpi_const(name);
   entry.access = access;
   entry.reset_value = reset_value;
   entry.reset_known = reset_known;
@@ -116,7 +108,7 @@ function automatic void regs_init();
   // nothing is captured at reset, so VALID is clear and DATA is open
   addr_coef_data = add_reg("HEK_COEF_DATA", AccRo, 32'h0, 32'hFFF0_0000, 32'h800F_FFFF, '0);
   addr_dc_cfg = add_reg("HEK_DC_CFG", AccRw, 32'hE, '1, 32'hF, 32'hF);
-  addr_peer = add_reg("HEK_PEER", AccRw, 32'h0020_4224, '1, 32'h00FF_F3FF, 32'h00FF_F3FF, 'h68);
+  addr_peer = add_reg("HEK_PEER", AccRw, 32'h0020_4224, '1, 32'h00FF_F3FF, 32'h00FF_F3FF);
 endfunction
 
 function automatic int reg_index(int addr);
