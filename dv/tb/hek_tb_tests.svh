@@ -411,6 +411,9 @@ task automatic enter_phase(hek_phase_e target, output bit reached);
     train_start();
     wait_phase(PhQuiet, 2000, reached);
     repeat (50) @(posedge clk);
+    // The failure comes one to three slot starts after this seed is loaded, so
+    // the draw is 14, 12 or 8 units and BACKOFF lasts long enough for a fault.
+    apb_write(addr_backoff, 32'hFF04_FFFF);
     glitch_request = GlitchMissing;
     wait_phase(PhBackoff, 2000, reached);
   end else if (target == PhFail) begin
@@ -440,7 +443,8 @@ task automatic test_strobe_glitch();
   int mark;
   int next_phase;
   targets = '{PhQuiet, PhBackoff, PhProbe, PhCorrelate, PhLoad, PhHold, PhConverge, PhData};
-  begin_test(3 * 1_300_000);
+  // three faults in each of eight phases, most of them after a full startup
+  begin_test(4 * 1_300_000);
   far_follows_link = 1'b1;
   apb_write(addr_backoff, 32'hFF04_ACE1);
   for (int kind = int'(GlitchMissing); kind <= int'(GlitchEarly); kind++) begin
