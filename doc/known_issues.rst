@@ -23,19 +23,6 @@ and reports them without failing.
        the residual check fails on every attempt and CONVERGE is never reached.
        The TDR result on this cable is right (lag 159, +32 LSB). The channel was not
        changed to meet the target.
-   * - ``strobe_glitch``
-     - Two faults on error paths. After a missing strobe in DATA, hek_dfe delivers a
-       decision in slot m + 1 instead of m + 2, because it checks the phase when its
-       FFE result arrives rather than by slot. A slot cut short by an extra strobe
-       gets no echo estimate, because the lanes restart the cut pass, while the
-       specification says nothing of a cut slot's estimate. Both follow a spacing
-       violation that ends the attempt or the link at the next slot start.
-   * - ``readback``
-     - When DATA ends, the FFE and DFE drop the last one or two LMS updates of the
-       pairs still in flight, because those updates ride on later passes that never
-       come. Words read back in IDLE then lag the model. The capture bounds hold. A
-       fix that flushes the owed updates was tried and needs its unit testbenches
-       updated before it can land.
 
 Features not built yet
 ----------------------
@@ -47,12 +34,10 @@ Features not built yet
    * - feature
      - state
    * - two PHYs on one line
-     - The master-first probing rule is in the specification but not in the RTL or
-       the model, so two of these blocks facing each other still block each other.
-   * - master-mode main tap phase
-     - The main tap does not yet start on the stronger T/2 phase, so ``FFE_MAIN``
-       must be set for the cable. The testbench sets 3 for the long cables and 4 for
-       short and c_tail.
+     - HOLD, the slave's QUIET states and ``HEK_PEER`` are in the RTL and the
+       reference model. The single-instance tests run them against the channel's
+       plain far-end source, which stands in for the other block. No test in the
+       suite runs two blocks against each other yet.
    * - coverage, formal proofs
      - Not run yet. They join CI once every unit has run at the top level for a
        landing.
