@@ -1,0 +1,90 @@
+# Sign-off figures after the final extraction, read by the layout check
+
+set ::signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+proc signoff_puts {line} {
+  puts $::signoff_file $line
+}
+
+proc worst_slack {corner delay} {
+  set worst none
+  foreach path [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1] {
+    set slack [get_property $path slack]
+    if {$worst eq "none" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq "none"} {
+    return none
+  }
+  return [format %.3f $worst]
+}
+
+# Worst slack per corner
+signoff_puts "== corners"
+foreach corner [sta::corners] {
+  set name [$corner name]
+  signoff_puts "$name setup [worst_slack $name max] hold [worst_slack $name min]"
+}
+
+# Port budgets as timed: the arrival at a data input, the required time at an
+# output, each for the early and the late check
+proc port_time {from_or_to port delay column} {
+  set paths [find_timing_paths $from_or_to $port -path_delay $delay]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  set points [get_property [lindex $paths 0] points]
+  if {$from_or_to eq "-from"} {
+    set point [lindex $points 0]
+  } else {
+    set point [lindex $points end]
+  }
+  return [format %.3f [get_property $point $column]]
+}
+
+# An input that nothing reads has no path to time
+proc port_unread {name} {
+  set net [[[ord::get_db_block] findBTerm $name] getNet]
+  return [expr {[llength [$net getITerms]] == 0}]
+}
+
+signoff_puts "== ports"
+set clock_ports [get_ports -quiet [get_property [lindex [all_clocks] 0] sources]]
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {[lsearch -exact [get_full_name $clock_ports] $name] >= 0} {
+    continue
+  }
+  if {[port_unread $name]} {
+    signoff_puts "input $name unread"
+    continue
+  }
+  signoff_puts "input $name min [port_time -from $port min arrival] max [port_time -from $port max arrival]"
+}
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  signoff_puts "output $name min [port_time -to $port min required] max [port_time -to $port max required]"
+}
+
+# Signal nets with more than one pin and no wire
+signoff_puts "== wiring"
+set signal_nets 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    signoff_puts "unrouted [$net getName]"
+  }
+}
+signoff_puts "signal nets $signal_nets unrouted $unrouted"
+signoff_puts "== end"
+close $::signoff_file
