@@ -49,8 +49,25 @@ synth-units:
 	  else echo "$$unit: missing"; status=1; fi; \
 	done; exit $$status
 
-pnr:
-	@echo "pnr: not built yet"; exit 1
+# Layout: the stock flow with laypnr on the synthesized netlist, then the check
+# of its reports. A fresh folder each time, so no stage is taken from a run
+# with other sources.
+PNR_DIR ?= $(BUILD)/pnr
+PNR_CORES ?= 4
+FLOW_REPORTS = $(PNR_DIR)/reports/ihp-sg13g2/$(TOP)/base
+FLOW_LOGS = $(PNR_DIR)/logs/ihp-sg13g2/$(TOP)/base
+FLOW_RESULTS = $(PNR_DIR)/results/ihp-sg13g2/$(TOP)/base
+FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(shell command -v laypnr) \
+  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) NUM_CORES=$(PNR_CORES)
+
+pnr: synth
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	cd $(PNR_DIR) && $(MAKE) --no-print-directory $(FLOW_ARGS) finish > flow.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+	python3 syn/check_layout.py $(FLOW_REPORTS) $(FLOW_LOGS) $(PNR_DIR)/layout.rpt
 
 # Simulator runs: the top-level test for dv/dv.mk, and a unit testbench
 # (make unit-poppy UNIT=regs runs dv/unit/regs with top tb_hek_regs)
