@@ -69,6 +69,72 @@ pnr: synth
 	  || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
 	python3 syn/check_layout.py $(FLOW_REPORTS) $(FLOW_LOGS) $(PNR_DIR)/layout.rpt
 
+# Equivalence of the routed netlist with the RTL. The reference is written
+# flat from the sources, and the keys that the hints of synthesis ask for are
+# added to the job. An x in the reference (a unique case with no match) makes
+# the job read it as don't-care.
+EQ_DIR ?= $(BUILD)/eq
+EQ_WALL_S ?= 3600
+EQ_THREADS ?= 2
+
+.PHONY: eq gls
+eq: check-units
+	@test -f $(FLOW_RESULTS)/6_final.v || { echo "eq: no routed netlist, run make pnr first"; exit 1; }
+	@for file in $(RTL_FILES) $(SYNTH_DIR)/hints/hints.lec; do \
+	  test $(FLOW_RESULTS)/6_final.v -nt $$file \
+	    || { echo "eq: $$file is newer than the routed netlist, run make pnr"; exit 1; }; \
+	done
+	rm -rf $(EQ_DIR)
+	@mkdir -p $(EQ_DIR)/in
+	gatesyn ref --top $(TOP) --lib $(SLOW_LIB) -o $(EQ_DIR)/in/ref.v \
+	  --findings $(EQ_DIR)/in/ref.findings $(RTL_FILES) > $(EQ_DIR)/ref.log 2>&1 \
+	  || { tail -n 20 $(EQ_DIR)/ref.log; exit 1; }
+	cp $(FLOW_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	cp -r $(SYNTH_DIR)/hints $(EQ_DIR)/in/hints
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(TOP)'"; \
+	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "liberty_files: ['$(SLOW_LIB)']"; \
+	  echo "mode: replace"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/hints']"; \
+	  sed -n 's/^# the job needs //p' $(EQ_DIR)/in/hints/hints.lec; \
+	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/in/ref.findings; \
+	  then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "report_json: report.json"; \
+	} > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; \
+	  status=$$?; tail -n 5 eqcheck.log; echo "eqcheck exit $$status"; exit $$status
+
+# Gate-level runs of the synthesized netlist with the kit's cell models, timing
+# checks off: the reset check from X, then one top-level test through a wrapper
+# that gives the testbench its probes
+GLS_DIR ?= $(BUILD)/gls
+GLS_TEST ?= reset_apb
+GLS_CABLE ?= c_noecho
+GLS_SEED ?= 1
+CELL_MODELS := $(STDCELL_DIR)/verilog/sg13g2_udp.v $(STDCELL_DIR)/verilog/sg13g2_stdcell.v
+GLS_SIM = poppy sim --timescale 1ns/1ps -nospecify $(CELL_MODELS)
+
+gls: synth
+	@mkdir -p $(GLS_DIR)
+	$(GLS_SIM) $(SYNTH_DIR)/$(TOP).v dv/gls/tb_hek_gls_reset.sv --top tb_hek_gls_reset \
+	  --seed $(GLS_SEED) > $(GLS_DIR)/reset.log 2>&1 || { tail -n 20 $(GLS_DIR)/reset.log; exit 1; }
+	@grep -E '^gate-level reset: [0-9]+ cycles, 0 errors$$' $(GLS_DIR)/reset.log \
+	  || { echo "gls: no clean end in $(GLS_DIR)/reset.log"; exit 1; }
+	python3 dv/gls/gls_top.py $(SYNTH_DIR)/$(TOP).v $(GLS_DIR)/$(TOP)_netlist.v $(GLS_DIR)/$(TOP)_gls.sv
+	$(GLS_SIM) $(PACKAGES) $(GLS_DIR)/$(TOP)_netlist.v $(GLS_DIR)/$(TOP)_gls.sv +incdir+rtl \
+	  +incdir+dv/tb -I$(CURDIR)/sw -I$(CURDIR)/dv/c $(TB_SRC) $(DPI_SRC) --top $(TB_TOP) \
+	  --seed $(GLS_SEED) +TEST=$(GLS_TEST) +CABLE=$(GLS_CABLE) +PPM=0 +SEED=$(GLS_SEED) \
+	  > $(GLS_DIR)/$(GLS_TEST).log 2>&1 || { tail -n 20 $(GLS_DIR)/$(GLS_TEST).log; exit 1; }
+	@grep -E '^VERDICT $(GLS_TEST) .*: PASSED$$' $(GLS_DIR)/$(GLS_TEST).log \
+	  || { echo "gls: no PASSED verdict in $(GLS_DIR)/$(GLS_TEST).log"; exit 1; }
+
 # Simulator runs: the top-level test for dv/dv.mk, and a unit testbench
 # (make unit-poppy UNIT=regs runs dv/unit/regs with top tb_hek_regs)
 SIM_RUN_poppy = poppy sim --timescale 1ns/1ps -f $(RTL_F) +incdir+dv/tb -I$(CURDIR)/sw \
