@@ -15,7 +15,7 @@ if {[llength $kept] > 0} {
 set_clock_gating -cells $clock_gate
 read_sdc $sdc
 
-synthesize
+synthesize -stages $out_dir/stages
 write_hints $out_dir/hints
 
 puts "== results"

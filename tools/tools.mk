@@ -57,12 +57,14 @@ PNR_CORES ?= 4
 FLOW_REPORTS = $(PNR_DIR)/reports/ihp-sg13g2/$(TOP)/base
 FLOW_LOGS = $(PNR_DIR)/logs/ihp-sg13g2/$(TOP)/base
 FLOW_RESULTS = $(PNR_DIR)/results/ihp-sg13g2/$(TOP)/base
+LAYPNR = $(shell command -v laypnr)
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(shell command -v laypnr) \
+  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(LAYPNR) \
   SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) NUM_CORES=$(PNR_CORES)
 
 pnr: synth
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(LAYPNR)" || { echo "pnr: laypnr is not on PATH"; exit 1; }
 	rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)
 	cd $(PNR_DIR) && $(MAKE) --no-print-directory $(FLOW_ARGS) finish > flow.log 2>&1 \
@@ -80,9 +82,11 @@ EQ_THREADS ?= 2
 .PHONY: eq gls
 eq: check-units
 	@test -f $(FLOW_RESULTS)/6_final.v || { echo "eq: no routed netlist, run make pnr first"; exit 1; }
-	@for file in $(RTL_FILES) $(SYNTH_DIR)/hints/hints.lec; do \
-	  test $(FLOW_RESULTS)/6_final.v -nt $$file \
-	    || { echo "eq: $$file is newer than the routed netlist, run make pnr"; exit 1; }; \
+	@cmp -s $(FLOW_RESULTS)/1_2_yosys.v $(SYNTH_DIR)/$(TOP).v \
+	  || { echo "eq: the layout is not of the last synthesis, run make pnr"; exit 1; }
+	@for file in $(RTL_FILES); do \
+	  test $(SYNTH_DIR)/$(TOP).v -nt $$file \
+	    || { echo "eq: $$file is newer than the synthesis, run make pnr"; exit 1; }; \
 	done
 	rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/in
