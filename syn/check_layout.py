@@ -62,7 +62,9 @@ def main():
     route_path = logs / "5_2_route.json"
     drc = int(metric(metrics(route_path), "detailedroute__route__drc_errors", route_path))
     drc_report = read(reports / "5_route_drc.rpt")
-    drc_listed = len(re.findall(r"^\s*violation type:", drc_report, re.M))
+    drc_listed = len(re.findall(r"^\s*violation type:", drc_report, re.M | re.I))
+    if drc_report.strip() and not drc_listed:
+        fail(f"no violation parsed from the non-empty {reports / '5_route_drc.rpt'}")
     if drc or drc_listed:
         problems.append(f"{max(drc, drc_listed)} router DRC violations")
 
