@@ -79,15 +79,18 @@ EQ_DIR ?= $(BUILD)/eq
 EQ_WALL_S ?= 3600
 EQ_THREADS ?= 2
 
-.PHONY: eq gls
-eq: check-units
-	@test -f $(FLOW_RESULTS)/6_final.v || { echo "eq: no routed netlist, run make pnr first"; exit 1; }
+.PHONY: layout-current eq gls gls-routed
+# The last layout must be of the last synthesis, and that of the current RTL
+layout-current: check-units
+	@test -f $(FLOW_RESULTS)/6_final.v || { echo "no routed netlist, run make pnr first"; exit 1; }
 	@cmp -s $(FLOW_RESULTS)/1_2_yosys.v $(SYNTH_DIR)/$(TOP).v \
-	  || { echo "eq: the layout is not of the last synthesis, run make pnr"; exit 1; }
+	  || { echo "the layout is not of the last synthesis, run make pnr"; exit 1; }
 	@for file in $(RTL_FILES); do \
 	  test $(SYNTH_DIR)/$(TOP).v -nt $$file \
-	    || { echo "eq: $$file is newer than the synthesis, run make pnr"; exit 1; }; \
+	    || { echo "$$file is newer than the synthesis, run make pnr"; exit 1; }; \
 	done
+
+eq: layout-current
 	rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/in
 	gatesyn ref --top $(TOP) --lib $(SLOW_LIB) -o $(EQ_DIR)/in/ref.v \
@@ -138,6 +141,15 @@ gls: synth
 	  > $(GLS_DIR)/$(GLS_TEST).log 2>&1 || { tail -n 20 $(GLS_DIR)/$(GLS_TEST).log; exit 1; }
 	@grep -E '^VERDICT $(GLS_TEST) .*: PASSED$$' $(GLS_DIR)/$(GLS_TEST).log \
 	  || { echo "gls: no PASSED verdict in $(GLS_DIR)/$(GLS_TEST).log"; exit 1; }
+
+# The reset check again on the routed netlist of the last layout
+gls-routed: layout-current
+	@mkdir -p $(GLS_DIR)
+	$(GLS_SIM) $(FLOW_RESULTS)/6_final.v dv/gls/tb_hek_gls_reset.sv --top tb_hek_gls_reset \
+	  --seed $(GLS_SEED) > $(GLS_DIR)/reset_routed.log 2>&1 \
+	  || { tail -n 20 $(GLS_DIR)/reset_routed.log; exit 1; }
+	@grep -E '^gate-level reset: [0-9]+ cycles, 0 errors$$' $(GLS_DIR)/reset_routed.log \
+	  || { echo "gls-routed: no clean end in $(GLS_DIR)/reset_routed.log"; exit 1; }
 
 # Simulator runs: the top-level test for dv/dv.mk, and a unit testbench
 # (make unit-poppy UNIT=regs runs dv/unit/regs with top tb_hek_regs)
