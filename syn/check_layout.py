@@ -73,6 +73,15 @@ def main():
     signoff = read(signoff_path)
     if not re.search(r"^== end$", signoff, re.M):
         fail(f"{signoff_path} ends before its last section")
+    clocks = []
+    for line in section(signoff, "clocks", signoff_path):
+        match = re.fullmatch(r"(\S+) period ([0-9.]+)", line)
+        if not match:
+            fail(f"unparsed line in {signoff_path}: {line}")
+        clocks.append(f"{match.group(1)} {1000 / float(match.group(2)):.1f} MHz")
+    if not clocks:
+        fail(f"no clock in {signoff_path}")
+
     slack = {}
     for line in section(signoff, "corners", signoff_path):
         match = re.fullmatch(r"(\w+) setup (\S+) hold (\S+)", line)
@@ -123,7 +132,7 @@ def main():
         return f"{min(values):.3f} to {max(values):.3f} ns"
 
     lines = [
-        "Layout of hek_top, IHP SG13G2, 75 MHz",
+        f"Layout of hek_top, IHP SG13G2, {', '.join(clocks)}",
         "",
         f"{'standard cells (no fillers)':<34}{cells:>12}",
         f"{'cell area (um2)':<34}{area:>12.0f}",

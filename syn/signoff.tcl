@@ -20,6 +20,11 @@ proc worst_slack {corner delay} {
   return [format %.3f $worst]
 }
 
+signoff_puts "== clocks"
+foreach clock [all_clocks] {
+  signoff_puts "[get_name $clock] period [format %.3f [get_property $clock period]]"
+}
+
 # Worst slack per corner
 signoff_puts "== corners"
 foreach corner [sta::corners] {
