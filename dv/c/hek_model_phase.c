@@ -30,6 +30,8 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
       m->attempt = -1;
       m->measuring = 0;
       m->quiet_count = 0;
+      m->slave_state = SQ_SEEK_QUIET;
+      m->run_count = 0;
       m->filter_slot = 0;
       m->data_due = 0;
       m->loss_due = 0;
@@ -45,6 +47,10 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
       m->loaded_slot = -1;
       m->sums_ready = 0;
       m->tdr_best_k = -1;
+      break;
+    case PH_HOLD:
+      m->peer_count = 0;
+      hek_m_energy_restart(m);
       break;
     case PH_CONVERGE:
       m->converge_slot = m->slot;
@@ -71,18 +77,66 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
   (void)at_slot_start;
 }
 
-/* A failed attempt at a slot start, with b the LFSR before this slot's advance. */
+/* A failed attempt at a slot start, with b the LFSR before this slot's advance.
+   A slave backs off for one slot, so the master alone orders the link. */
+static int backoff(struct hek_model *m, uint32_t b) {
+  uint32_t width = hek_field(m->backoff, HEK_BACKOFF_WIDTH_MASK, HEK_BACKOFF_WIDTH_SHIFT);
+  m->backoff_draw = m->role == 1 ? 0 : (long long)(b & ((1u << width) - 1u));
+  return PH_BACKOFF;
+}
+
 static int fail_attempt(struct hek_model *m, int cause, uint32_t b) {
   m->cause = cause;
   hek_m_event(m, IRQ_ATTEMPT_FAILED);
   if (m->retries_left > 0) {
-    uint32_t width = hek_field(m->backoff, HEK_BACKOFF_WIDTH_MASK, HEK_BACKOFF_WIDTH_SHIFT);
-    uint32_t unit = hek_field(m->backoff, HEK_BACKOFF_UNIT_MASK, HEK_BACKOFF_UNIT_SHIFT);
     m->retries_left--;
-    m->backoff_slots = (long long)(b & ((1u << width) - 1u)) * unit + 1;
-    return PH_BACKOFF;
+    return backoff(m, b);
   }
   return PH_FAIL;
+}
+
+/* HOLD without a loud block: no retry is used, even at zero */
+static int hold_timeout(struct hek_model *m, uint32_t b) {
+  m->cause = CAUSE_TIMEOUT;
+  hek_m_event(m, IRQ_ATTEMPT_FAILED);
+  return backoff(m, b);
+}
+
+/* one block decision of a slave in QUIET, 1 when PROBE is due */
+static int slave_quiet_block(struct hek_model *m, int loud) {
+  uint32_t needed = hek_field(m->peer, HEK_PEER_SLAVE_QUIET_MASK, HEK_PEER_SLAVE_QUIET_SHIFT);
+  if (needed == 0) needed = 1;
+  switch (m->slave_state) {
+    case SQ_SEEK_QUIET:
+      if (!loud) m->slave_state = SQ_SEEK_LOUD;
+      break;
+    case SQ_SEEK_LOUD:
+      if (loud) {
+        m->slave_state = SQ_RUN;
+        m->run_count = 1;
+        m->phase_slots = 0;
+      }
+      break;
+    case SQ_RUN:
+      if (!loud) {
+        m->slave_state = SQ_SEEK_LOUD;
+      } else if (++m->run_count >= HEK_ARM_BLOCKS) {
+        m->slave_state = SQ_ARMED;
+        m->quiet_count = 0;
+      }
+      break;
+    default:
+      if (!loud) {
+        m->quiet_count++;
+        if ((uint32_t)m->quiet_count >= needed) return 1;
+      } else if (m->quiet_count > 0) {
+        m->slave_state = SQ_RUN;
+        m->run_count = 1;
+        m->phase_slots = 0;
+      }
+      break;
+  }
+  return 0;
 }
 
 static void apply_command(struct hek_model *m, int *next) {
@@ -135,18 +189,21 @@ void hek_m_slot_transition(struct hek_model *m) {
         int passed = 0;
         if (block_due && block.epoch == m->energy_epoch) {
           uint32_t thr = hek_field(m->quiet, HEK_QUIET_THR_MASK, HEK_QUIET_THR_SHIFT);
-          if (block.value <= (long long)thr) {
-            m->quiet_count++;
+          int loud = block.value > (long long)thr;
+          if (m->role == 1) {
+            passed = slave_quiet_block(m, loud);
           } else {
-            m->quiet_count = 0;
+            m->quiet_count = loud ? 0 : m->quiet_count + 1;
+            if (blocks == 0) blocks = 1;
+            if ((uint32_t)m->quiet_count >= blocks) passed = 1;
           }
-          /* QUIET_BLOCKS = 0 is taken as met by the first block decision */
-          if ((uint32_t)m->quiet_count >= blocks) passed = 1;
         }
-        /* a quiet window that completes in the timeout slot wins */
+        /* A quiet window that completes in the timeout slot wins. A slave's
+           timer restarts on entering RUN and does not run in SEEK_LOUD. */
         if (passed) {
           next = PH_PROBE;
-        } else if (m->phase_slots >= (long long)timeout * 1024) {
+        } else if (m->phase_slots >= (long long)timeout * 1024 &&
+                   !(m->role == 1 && m->slave_state == SQ_SEEK_LOUD)) {
           next = fail_attempt(m, CAUSE_BUSY, b);
         }
         break;
@@ -166,8 +223,27 @@ void hek_m_slot_transition(struct hek_model *m) {
           if (block.value > (long long)thr) {
             next = fail_attempt(m, CAUSE_RESIDUAL, b);
           } else if (block.number == HEK_RESID_BLOCKS - 1) {
-            next = PH_CONVERGE;
+            next = m->role == 1 ? PH_CONVERGE : PH_HOLD;
           }
+        }
+        break;
+      }
+      case PH_HOLD: {
+        uint32_t needed = hek_field(m->peer, HEK_PEER_BLOCKS_MASK, HEK_PEER_BLOCKS_SHIFT);
+        uint32_t timeout = hek_field(m->peer, HEK_PEER_TIMEOUT_MASK, HEK_PEER_TIMEOUT_SHIFT);
+        if (needed == 0) needed = 1;
+        if (block_due && block.epoch == m->energy_epoch) {
+          uint32_t thr = hek_field(m->resid, HEK_RESID_THR_MASK, HEK_RESID_THR_SHIFT);
+          if (block.value > (long long)thr) {
+            m->peer_count++;
+            if ((uint32_t)m->peer_count >= needed) next = PH_CONVERGE;
+          } else if (m->peer_count > 0) {
+            next = fail_attempt(m, CAUSE_TIMEOUT, b);
+          }
+        }
+        /* a loud block decided in the timeout slot wins */
+        if (next == old && m->peer_count == 0 && m->phase_slots >= (long long)timeout * 1024) {
+          next = hold_timeout(m, b);
         }
         break;
       }
@@ -190,7 +266,11 @@ void hek_m_slot_transition(struct hek_model *m) {
         }
         break;
       case PH_BACKOFF:
-        if (m->phase_slots >= m->backoff_slots) next = PH_QUIET;
+        /* UNIT is read in every slot */
+        if (m->phase_slots >= m->backoff_draw * (long long)hek_field(m->backoff, HEK_BACKOFF_UNIT_MASK,
+                                                                  HEK_BACKOFF_UNIT_SHIFT) + 1) {
+          next = PH_QUIET;
+        }
         break;
       default:
         break;
@@ -222,9 +302,11 @@ void hek_m_slot_transition(struct hek_model *m) {
 
 /* START or STOP with no slot start, and strobe loss */
 void hek_m_midslot(struct hek_model *m) {
+  int equalizing = hek_m_eq_phase(m->phase);
   if (m->command != 0 && m->cycle + 1 - m->command_cycle >= HEK_CMD_WAIT) {
     int next = m->phase;
     apply_command(m, &next);
+    if (equalizing && !hek_m_eq_phase(next)) hek_m_eq_leave(m);
     hek_m_enter(m, next, 0);
     m->quiet_run = 0;
     if (!checked_phase(m->phase)) {
@@ -234,6 +316,7 @@ void hek_m_midslot(struct hek_model *m) {
     return;
   }
   if (checked_phase(m->phase) && m->quiet_run >= HEK_LOSS_CYCLES) {
+    if (equalizing) hek_m_eq_leave(m);
     m->cause = CAUSE_STROBE_LOSS;
     hek_m_enter(m, PH_FAIL, 0);
     m->quiet_run = 0;
@@ -276,6 +359,12 @@ void hek_m_slot_events(struct hek_model *m, int pcs_symbol) {
       break;
     }
     case 8:
+      if (m->held) {
+        m->held = 0;
+        hek_m_sample(m, 0, m->held_y);
+      }
+      hek_m_lms_cycle(m);
+      break;
     case 9:
       hek_m_lms_cycle(m);
       break;
