@@ -3,14 +3,17 @@
 import re
 import sys
 
-# Probe, its type, and the unit port that carries it
+# Probe, its type, and the unit port that carries it. The phase and the load
+# pulse are taken from ports that other units read whole (the status to the
+# registers and the DC seed), because synthesis drops bits of the control word
+# and of the EC status that no unit reads.
 PROBES = [
-    ("ctl", "hek_ctl_t", "hek_probe", "u_probe", "ctl_o"),
+    ("train_status", "hek_train_status_t", "hek_probe", "u_probe", "status_o"),
     ("residual", "hek_resid_t", "hek_rxfront", "u_rxfront", "resid_o"),
     ("eq_in", "hek_rsample_t", "hek_rxfront", "u_rxfront", "eq_o"),
     ("ffe_out", "hek_ffe_out_t", "hek_ffe", "u_ffe", "ffe_o"),
     ("slicer", "hek_slicer_t", "hek_dfe", "u_dfe", "slicer_o"),
-    ("ec_status", "hek_ec_status_t", "hek_ecctl", "u_ecctl", "status_o"),
+    ("dc_seed", "hek_dc_seed_t", "hek_ecctl", "u_ecctl", "dc_seed_o"),
 ]
 
 
@@ -84,8 +87,8 @@ def main():
     lines += [
         "  hek_phase_e phase;",
         "  logic ec_loaded;",
-        "  assign phase = ctl.phase;",
-        "  assign ec_loaded = ec_status.loaded;",
+        "  assign phase = train_status.phase;",
+        "  assign ec_loaded = dc_seed.valid;",
         "",
         "endmodule",
         "",
