@@ -17,7 +17,7 @@ if {[llength $kept] > 0} {
 set_clock_gating -cells $clock_gate -max_bits 32
 read_sdc $sdc
 
-synthesize
+synthesize -stages $out_dir/stages
 write_hints $out_dir/hints
 
 puts "== results"
