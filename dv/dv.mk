@@ -34,8 +34,10 @@ $(SIM_DIR)/dpi/%.o: dv/c/%.c $(DPI_HDR)
 	@mkdir -p $(dir $@)
 	$(DPI_CC) $(DPI_CFLAGS) -c $< -o $@
 
+# Verilator's own make does not see the C objects change, so the old binary goes first
 $(SIM_BIN): $(RTL_F) $(RTL_SRC) $(TB_SRC) $(TB_INC) $(DPI_OBJ)
 	@mkdir -p $(SIM_DIR)
+	@rm -f $@
 	verilator $(VERILATOR_TB_FLAGS) -Mdir $(SIM_DIR) +incdir+dv/tb -f $(RTL_F) $(TB_SRC) \
 	  $(abspath $(DPI_OBJ)) -LDFLAGS -lm > $(SIM_DIR)/build.log 2>&1 \
 	  || { tail -40 $(SIM_DIR)/build.log; exit 1; }
