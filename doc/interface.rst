@@ -201,6 +201,12 @@ the sequence repeats every 32,767 symbols, x[m] = x[m + 32767] for m in 0 to 95.
 Every PCS symbol taken is sent exactly once, in the slot that took it. No symbol
 is taken outside CONVERGE and DATA.
 
+The DAC must convert x[n] at its first phase-0 conversion instant that falls in or
+after the cycle of the ``dac_strobe_o`` pulse. With a 4-cycle strobe gap the
+phase-0 sample of pair n is taken in slot cycle 2, the same cycle as the DAC
+strobe, so a converter that only takes instants after the strobe's cycle would drop
+a symbol now and then at +100 ppm.
+
 Receive front end
 -----------------
 
