@@ -13,6 +13,7 @@ lint:
 	slang --top $(TOP) -Weverything -Wno-unused-but-set-variable -f $(RTL_F)
 
 include dv/dv.mk
+include dv/closure.mk
 include tools/tools.mk
 
 clean:

@@ -1,0 +1,27 @@
+// Plan cover points in the top-level testbench build
+bind hek_top hek_cover u_cover (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .adc_strobe_i  (adc_strobe_i),
+    .adc_data_i    (adc_data_i),
+    .psel_i        (psel_i),
+    .penable_i     (penable_i),
+    .pwrite_i      (pwrite_i),
+    .paddr_i       (paddr_i),
+    .pwdata_i      (pwdata_i),
+    .pready_o      (pready_o),
+    .pslverr_o     (pslverr_o),
+    .pi_step_o     (pi_step_o),
+    .pcs_rx_valid_o(pcs_rx_valid_o),
+    .cfg           (cfg),
+    .cmd           (cmd),
+    .slot          (slot),
+    .ctl           (ctl),
+    .train_status  (train_status),
+    .probe_events  (probe_events),
+    .ec_status     (ec_status),
+    .coef_req      (coef_req),
+    .ec_coef       (ec_coef),
+    .ffe_coef      (ffe_coef),
+    .dfe_coef      (dfe_coef)
+);
