@@ -1,0 +1,22 @@
+[tasks]
+transmit
+phases
+
+[options]
+mode prove
+transmit: depth 4
+phases: depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+transmit: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/hek_pkg.sv rtl/hek_probe.sv dv/formal/hek_probe_props.sv --top hek_probe
+phases: read_slang -D FORMAL -D SYNTHESIS -D HEK_FORMAL_PHASES -I rtl rtl/hek_pkg.sv rtl/hek_probe.sv dv/formal/hek_probe_props.sv --top hek_probe
+prep -flatten -top hek_probe
+memory_map
+opt_clean
+
+[files]
+rtl rtl
+dv/formal dv/formal
