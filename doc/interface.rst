@@ -371,6 +371,17 @@ w = (h + u) mod 8:
 A 10-cycle slot updates 48 coefficients and four such slots refresh all 192. The
 updates of a slot happen after its pass, so est[s] uses the words before them.
 
+Cut slots
+~~~~~~~~~
+
+A slot shorter than 9 cycles, whose phase-1 strobe comes before slot cycle 8, is
+cut. This is always a spacing violation, so the phase ends at the next slot start.
+The pass of a cut slot stops with the slot and delivers no estimate. est is then
+zero for both samples of its pair, even in a filter slot, and the slot has no
+update cycles. A cut correlation, sum or load pass leaves the bank words undefined
+until the first correlation pass of the next attempt. A cut TDR slot ends the scan
+without a result, so ``TDR_DONE`` is not set and ``HEK_TDR`` keeps its value.
+
 Gears
 ~~~~~
 
@@ -389,6 +400,15 @@ m_c the FFE taps become a unit main tap (f[``FFE_MAIN``] = 2^18, all others 0), 
 DFE taps and the decision history become 0, the FFE sample history becomes 0, the
 MSE becomes 2^20 - 1 and the activity window and hold counters restart. Symbols are
 numbered like pairs, and r[n][p], d[n] and err[n] are taken as 0 for n < m_c.
+
+When the phase leaves CONVERGE or DATA, the updates still owed are dropped, not
+flushed. With N the last pair of CONVERGE or DATA, the FFE applies the updates
+driven by err[k] for k <= N - 2 and the DFE those for k <= N - 1, and the later
+ones are never applied. Coefficients read back after that hold these updates and
+no others. The rule is the same however the phase ends, and when the strobes stop
+the last DFE update lands before the FAIL that strobe loss brings. For example,
+when link loss makes slot 5,000 the first IDLE slot, N is 4,999 and the last
+updates are driven by err[4,997] in the FFE and by err[4,998] in the DFE.
 
 FFE
 ~~~
@@ -438,22 +458,24 @@ Main tap in master mode
 
 In master mode (``ROLE`` = 0) nothing moves the sampling phase, so the far end's
 pulse can peak anywhere between two T/2 samples, and a main tap on the weaker phase
-can leave the eye closed. The FFE therefore measures both phases over the first 64
+can leave the eye closed. The FFE therefore measures both phases over the first 256
 CONVERGE pairs and moves the main tap to the stronger one:
 
-    A_p = sum over n = m_c .. m_c + 63 of abs(r[n][p])     (18-bit unsigned)
+    A_p = sum over n = m_c .. m_c + 255 of abs(r[n][p])     (20-bit unsigned)
 
 With M the ``FFE_MAIN`` read at m_c, the main tap's phase is p_M = 1 - (M mod 2). If
 A_(1 - p_M) > A_(p_M), the taps are reloaded as a unit tap at M' = M + 1 (M - 1 when
 M is 15), else at M' = M, that is f[M'] = 2^18 and every other tap 0. z[m] for
-m >= m_c + 64 uses the reloaded taps. In master mode the FFE and DFE skip every
-update driven by err[k] with k - m_c < 64, so nothing adapts before the reload,
-and after it both adapt freely. A tie keeps M. For example, with M = 3 (phase 0),
-A_0 = 20,000 and A_1 = 31,000, z[m_c + 64] uses f[4] = 2^18 on the phase-1 samples
-r[m - 2][1].
+m >= m_c + 256 uses the reloaded taps. A tie keeps M. In both modes the FFE and
+DFE skip every update driven by err[k] with k - m_c < 1024 (below), so nothing has
+adapted before the reload. For example, with M = 3 (phase 0), A_0 = 80,000 and
+A_1 = 124,000, z[m_c + 256] uses f[4] = 2^18 on the phase-1 samples r[m - 2][1].
 
-In slave mode the timing loop moves the sampling instant instead, the main tap
-stays at M, and the 1,024-symbol hold below applies.
+The window is 256 pairs because 64 pairs picked the wrong phase on some seeds of
+the 1,000 m cable in the double-precision twin, and the hold is 1,024 symbols
+because starting the equalizer before the AGC has settled converged unreliably.
+In slave mode the timing loop moves the sampling instant instead, and the main
+tap stays at M.
 
 Timing recovery
 ---------------
@@ -478,8 +500,9 @@ slot m + 2. integ and pacc are cleared at the first CONVERGE slot, and the loop
 holds them while it does not run. With the default ``KI_SHIFT`` of 13 the
 integrator covers about 240 ppm.
 
-In slave mode the FFE and DFE skip every update driven by err[k] with
-k - m_c < 1024, so the loop settles before the equalizer adapts. Without this hold,
+In both modes the FFE and DFE skip every update driven by err[k] with
+k - m_c < 1024. In slave mode this lets the loop settle before the equalizer
+adapts. Without this hold,
 the FFE can rebuild a delayed pulse faster than the loop moves, and the loop loses
 its reference. The gear ages still count from m_c.
 
