@@ -1,6 +1,6 @@
 # Coverage over the test suite and the formal proofs
 #   make coverage      the suite on a coverage build, merged, 90% of RTL lines and branches
-#   make formal        every proof in dv/formal
+#   make formal        every proof in dv/formal, then the properties in simulation
 
 COV_DIR := $(BUILD)/cov
 COV_BIN := $(COV_DIR)/obj/V$(TB_TOP)
@@ -15,7 +15,7 @@ VERILATOR_COV_FLAGS := --cc --exe --build --timing --assert -O2 -Wno-fatal -Wno-
 $(COV_BIN): $(RTL_F) $(RTL_SRC) $(TB_SRC) $(TB_INC) $(DPI_OBJ) $(BIND_SRC) dv/cov/hek_cov_main.cpp \
   dv/cov/hek_cov.vlt
 	@mkdir -p $(COV_DIR)
-	verilator $(VERILATOR_COV_FLAGS) -Mdir $(COV_DIR)/obj +incdir+dv/tb dv/cov/hek_cov.vlt \
+	verilator $(VERILATOR_COV_FLAGS) -Mdir $(COV_DIR)/obj +incdir+dv/tb +incdir+dv/formal dv/cov/hek_cov.vlt \
 	  -f $(RTL_F) $(TB_SRC) $(BIND_SRC) $(abspath dv/cov/hek_cov_main.cpp) $(abspath $(DPI_OBJ)) \
 	  -LDFLAGS -lm > $(COV_DIR)/build.log 2>&1 || { tail -40 $(COV_DIR)/build.log; exit 1; }
 
@@ -41,5 +41,8 @@ coverage-report:
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_LIMIT ?= 180
 
+# The same properties then run as concurrent assertions in one top-level test of the
+# team simulator (props-sim, in tools/tools.mk).
 formal:
 	dv/formal/run_formal.sh $(abspath $(FORMAL_DIR)) $(JOBS) $(FORMAL_LIMIT)
+	$(MAKE) --no-print-directory props-sim

@@ -11,8 +11,8 @@ phases: depth 4
 smtbmc yices
 
 [script]
-transmit: read_slang -D FORMAL -D SYNTHESIS -I rtl rtl/hek_pkg.sv rtl/hek_probe.sv dv/formal/hek_probe_props.sv --top hek_probe
-phases: read_slang -D FORMAL -D SYNTHESIS -D HEK_FORMAL_PHASES -I rtl rtl/hek_pkg.sv rtl/hek_probe.sv dv/formal/hek_probe_props.sv --top hek_probe
+transmit: read_slang -D FORMAL -D SYNTHESIS -I rtl -I dv/formal rtl/hek_pkg.sv rtl/hek_probe.sv dv/formal/hek_probe_props.sv --top hek_probe
+phases: read_slang -D FORMAL -D SYNTHESIS -D HEK_FORMAL_PHASES -I rtl -I dv/formal rtl/hek_pkg.sv rtl/hek_probe.sv dv/formal/hek_probe_props.sv --top hek_probe
 prep -flatten -top hek_probe
 memory_map
 opt_clean
