@@ -65,3 +65,20 @@ unit-poppy:
 	poppy sim --timescale 1ns/1ps +incdir+rtl -I$(CURDIR)/sw $(PACKAGES) \
 	  $(wildcard rtl/hek_$(UNIT).sv rtl/hek_$(UNIT)_*.sv) \
 	  $(wildcard dv/unit/$(UNIT)/*.sv dv/unit/$(UNIT)/*.c) --top $(UNIT_TOP) --seed $(SEED)
+
+# The property and cover bind files of dv/formal and dv/cov in one top-level test
+# (make formal runs this after the proofs)
+PROPS_TEST ?= startup_master
+PROPS_DIR := $(BUILD)/props
+
+.PHONY: props-sim
+props-sim:
+	@mkdir -p $(PROPS_DIR)
+	poppy sim --timescale 1ns/1ps -f $(RTL_F) +incdir+dv/tb +incdir+dv/formal -I$(CURDIR)/sw \
+	  -I$(CURDIR)/dv/c \
+	  $(TB_SRC) $(BIND_SRC) $(DPI_SRC) --top $(TB_TOP) --seed 1 \
+	  +TEST=$(PROPS_TEST) +CABLE=c_noecho +PPM=0 +SEED=1 > $(PROPS_DIR)/$(PROPS_TEST).log 2>&1 \
+	  || { grep -m5 -A1 -E 'ERROR|Error' $(PROPS_DIR)/$(PROPS_TEST).log; exit 1; }
+	@grep -q '^VERDICT.*: PASSED' $(PROPS_DIR)/$(PROPS_TEST).log \
+	  || { echo "props-sim: no passing verdict in $(PROPS_DIR)/$(PROPS_TEST).log"; exit 1; }
+	@echo "props-sim: $(PROPS_TEST) passed with every bound property file"
