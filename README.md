@@ -48,6 +48,8 @@ The interface specification is `doc/interface.rst`, the register header
 | `make elab` | elaboration check for latches, loops and undriven nets |
 | `make synth` | synthesis for IHP SG13G2, area and slack report |
 | `make mutants` | the planted test bugs of `dv/mutants` |
+| `make coverage` | the suite on a coverage build, at least 90% of RTL lines and branches, and the plan's cover points |
+| `make formal` | the SymbiYosys proofs of `dv/formal`, then their properties in one simulated test |
 
 The tools behind each step and their versions are listed in `tools/README.rst`.
 The cable tables in `dv/tests/cases` are written by `dv/scripts/gen_cables.py`
