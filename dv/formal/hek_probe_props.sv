@@ -6,6 +6,7 @@ module hek_probe_props
     input logic                        rst_ni,
     input logic                        adc_strobe_i,
     input hek_cfg_t                    cfg_i,
+    input hek_energy_t                 energy_i,
     input logic              [    1:0] pcs_tx_symbol_i,
     input hek_slot_t                   slot_o,
     input hek_ctl_t                    ctl_o,
@@ -153,11 +154,27 @@ module hek_probe_props
   logic correlate_bound;
   logic quiet_bound;
   logic converge_bound;
+  logic hold_bound;
+  logic loud_q;
 
   assign probe_bound = phase != PhProbe || slots < SlotsWidth'(LeadInSlots);
   assign correlate_bound = phase != PhCorrelate || slots < SlotsWidth'(PnPeriod);
   assign quiet_bound = phase != PhQuiet || slots <= timeout_slots(cfg_i.quiet_timeout);
   assign converge_bound = phase != PhConverge || slots <= timeout_slots(cfg_i.conv_timeout);
+
+  // HOLD waits PEER_TIMEOUT * 1024 slots for its first loud block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loud_q <= 1'b0;
+    end else if (entered) begin
+      loud_q <= 1'b0;
+    end else if (energy_i.valid && energy_i.value > EnergyWidth'(cfg_i.resid_thr)) begin
+      loud_q <= 1'b1;
+    end
+  end
+
+  assign hold_bound = phase != PhHold || loud_q
+      || slots <= timeout_slots({4'b0000, cfg_i.peer_timeout});
 
 `ifdef FORMAL
   logic initial_q = 1'b1;
@@ -249,6 +266,7 @@ module hek_probe_props
   p_quiet_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> quiet_bound);
   p_converge_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
       settled |-> converge_bound);
+  p_hold_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> hold_bound);
 `endif
 
 endmodule
@@ -258,6 +276,7 @@ bind hek_probe hek_probe_props u_probe_props (
     .rst_ni         (rst_ni),
     .adc_strobe_i   (adc_strobe_i),
     .cfg_i          (cfg_i),
+    .energy_i       (energy_i),
     .pcs_tx_symbol_i(pcs_tx_symbol_i),
     .slot_o         (slot_o),
     .ctl_o          (ctl_o),
