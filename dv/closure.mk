@@ -1,6 +1,4 @@
-# Coverage over the test suite and the formal proofs
-#   make coverage      the suite on a coverage build, merged, 90% of RTL lines and branches
-#   make formal        every proof in dv/formal, then the properties in simulation
+# Coverage of the RTL over the test suite, and the formal proofs
 
 COV_DIR := $(BUILD)/cov
 COV_BIN := $(COV_DIR)/obj/V$(TB_TOP)
@@ -12,8 +10,8 @@ VERILATOR_COV_FLAGS := --cc --exe --build --timing --assert -O2 -Wno-fatal -Wno-
   -Wno-ZERODLY --timescale 1ps/1ps --x-initial unique --x-assign unique --top-module $(TB_TOP) \
   --build-jobs $(JOBS) --coverage-line --coverage-user
 
-$(COV_BIN): $(RTL_F) $(RTL_SRC) $(TB_SRC) $(TB_INC) $(DPI_OBJ) $(BIND_SRC) dv/cov/hek_cov_main.cpp \
-  dv/cov/hek_cov.vlt
+$(COV_BIN): $(RTL_F) $(RTL_SRC) $(TB_SRC) $(TB_INC) $(DPI_OBJ) $(BIND_SRC) dv/formal/hek_props.svh \
+  dv/cov/hek_cov_main.cpp dv/cov/hek_cov.vlt
 	@mkdir -p $(COV_DIR)
 	verilator $(VERILATOR_COV_FLAGS) -Mdir $(COV_DIR)/obj +incdir+dv/tb +incdir+dv/formal dv/cov/hek_cov.vlt \
 	  -f $(RTL_F) $(TB_SRC) $(BIND_SRC) $(abspath dv/cov/hek_cov_main.cpp) $(abspath $(DPI_OBJ)) \
@@ -42,7 +40,7 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_LIMIT ?= 180
 
 # The same properties then run as concurrent assertions in one top-level test of the
-# team simulator (props-sim, in tools/tools.mk).
+# simulator (props-sim, in tools/tools.mk).
 formal:
 	dv/formal/run_formal.sh $(abspath $(FORMAL_DIR)) $(JOBS) $(FORMAL_LIMIT)
 	$(MAKE) --no-print-directory props-sim
