@@ -200,8 +200,164 @@ These tests wait for parts that are not built yet, and the known issues list the
      - a fractional ADC offset with an echo 20 dB below full scale still gives
        45 dB initial ERLE
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench once more in Verilator with line
+and branch coverage and the cover points, runs every line of the suite on it (the
+same lines as ``make test``, listed known failures included, since they still run
+most of their test), merges the coverage files and writes
+``build/cov/report.txt``. Only ``rtl/`` is counted. The testbench, the models and
+the property files are left out. The target fails below 90% of the lines or of the
+branches, when a plan cover point is not hit and not listed, when an exclusion no
+longer matches anything, or when a test outside the known failures fails.
+
+A line counts as hit when every statement block that lists it was run, and a
+branch is one arm of an ``if``, a ``case`` or a ``?:``. The report gives the figures
+by unit and lists the lines and branch arms that were not reached. On two jobs the
+build took about 2.5 minutes and the suite on it about 7.7 minutes. It was not
+timed on eight cores.
+
+Exclusions and cover points that are still waiting for a test are listed with their
+reason in ``dv/cov/exclusions.txt``. A line or branch may be excluded only when it
+cannot be reached, and none is. Two of the lines that were not reached cannot be:
+the ``default`` arms of the write decode and of the readback bank select in
+``hek_regs``, whose other arms already take every value that gets there. Nine plan
+cover points wait for a test or for HOLD in the RTL, and the known issues list
+them.
+
+The plan cover points are in ``dv/cov/hek_cover.sv``, bound into ``hek_top``:
+
+- every arc of the phase table, every failure cause and the end of the retries,
+- a spacing violation and strobe loss in each checked phase,
+- slots of 9, 10 and 11 cycles,
+- START and STOP in one write, a command that replaces a pending one, a seed write
+  in the cycle the backoff LFSR advances,
+- the load pass at converter latency 0 and 7, a TDR peak in the last four taps, an
+  ADC clip during PROBE or CORRELATE,
+- a timing step in CONVERGE or DATA and a manual step,
+- readback of each bank and a readback request in DATA,
+- DATA reached in master and in slave mode, the PCS code 2'b10, an APB access in
+  the first cycle after reset and an error response.
+
+The units' own ``HEK_COVER`` points are reported beside them but do not fail the
+target.
+
+.. list-table:: Coverage measured by ``make coverage``
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - ``hek_dfe``
+     - 97.8% (178 of 182)
+     - 90.0% (63 of 70)
+   * - ``hek_ecctl``
+     - 100.0% (96 of 96)
+     - 92.2% (83 of 90)
+   * - ``hek_ffe``
+     - 100.0% (82 of 82)
+     - 93.5% (58 of 62)
+   * - ``hek_lanes``
+     - 100.0% (12 of 12)
+     - 90.0% (18 of 20)
+   * - ``hek_probe``
+     - 94.7% (108 of 114)
+     - 96.9% (93 of 96)
+   * - ``hek_regs``
+     - 98.9% (176 of 178)
+     - 100.0% (14 of 14)
+   * - ``hek_rxfront``
+     - 100.0% (75 of 75)
+     - 89.1% (82 of 92)
+   * - ``hek_timing``
+     - 97.2% (70 of 72)
+     - 100.0% (48 of 48)
+   * - all units
+     - 98.3% (797 of 811)
+     - 93.3% (459 of 492)
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys task in ``dv/formal`` and then one top-level
+test (``startup_master`` on ``c_noecho``) in the simulator named in
+``tools/README.rst`` with every property file bound in. A task passes only when
+SymbiYosys ends in PASS. A failed or undecided proof, a time-out (180 s a task) or
+a missing tool fails the target. The proofs take about two minutes on two jobs, the
+simulator run about one more.
+
+Each property file in ``dv/formal`` is bound to its unit and holds every property
+twice: as a clocked ``assert property`` of one expression for the proof, because
+the proof's reader takes no sequences, and as concurrent SVA for simulation. The
+coverage build binds the same files, so the concurrent forms are checked in every
+test of the suite as well. Where a unit relies on another unit's behaviour, its
+proof assumes it, and the other unit's proof asserts the same thing.
+
+.. list-table:: Proofs of ``make formal``
+   :header-rows: 1
+
+   * - task
+     - what is proved
+     - size and depth
+   * - ``hek_regs``
+     - After a setup phase, ``pready_o`` is low in the first access cycle and high
+       in the second, only in an access, and low in reset. ``pslverr_o`` comes only
+       with ``pready_o``. An access straddling reset ends in its first cycle with an
+       error. An error transfer reads zero and changes no configuration, command,
+       readback selection or interrupt enable, and clears no status bit.
+     - full size, induction depth 6
+   * - ``hek_probe_transmit``
+     - ``pcs_tx_req_o`` comes only in CONVERGE and DATA, never twice in a row, and
+       the next cycle carries a DAC strobe with the symbol taken. A DAC strobe of a
+       CONVERGE or DATA slot always has its request. Outside PROBE to LOAD and
+       CONVERGE and DATA the DAC symbol is 0, and a PN symbol is +1 or -1. The slot
+       cycle and the attempt control behave as ``hek_ecctl`` assumes.
+     - full size, induction depth 4
+   * - ``hek_probe_phases``
+     - PROBE ends within 96 slots and CORRELATE within 32,767. QUIET and CONVERGE
+       end within their timeout times 1,024 slots, or one slot for a timeout of 0.
+       The bound of a phase is proved with its settings held while it lasts.
+     - full size, induction depth 4
+   * - ``hek_ecctl``
+     - A lane ALU writes only when its bank shifts. A selected head always starts
+       the accumulator. No accumulator takes more than four tree results before it
+       starts again.
+     - full size, induction depth 12
+   * - ``hek_lanes_banks``
+     - A bank that does not shift keeps its eight words, and a bank that shifts
+       moves words 1 to 7 down unchanged, so one word is written per cycle, at the
+       tail.
+     - 24 lanes, induction depth 2
+   * - ``hek_lanes_tails``
+     - The tail written by the first, add and load operations equals the saturated
+       result computed in 32 bits, so no word wraps.
+     - one lane (the lanes are identical), induction depth 2
+   * - ``hek_ffe``
+     - A bank holds or shifts by one word, and an LMS write moves a tap by at most
+       2^11, so it never wraps.
+     - full size, induction depth 2
+   * - ``hek_dfe``
+     - A bank holds or shifts by one word, a clear pass writes zero, and an LMS
+       write moves a tap by at most 256.
+     - full size, induction depth 2
+
+The read side of a bank needs no proof, because the lanes, the FFE and the DFE
+read a bank only at word 0 and every bank is a shift register. The lane
+accumulators are checked in simulation only (``p_acc_exact`` and ``p_acc_adds`` in
+``hek_lanes_props.sv``). Their proof did not end within five minutes, even at four
+lanes. Their bound follows from the ``hek_ecctl`` proof, because four results of
+at most 24 * 2^19 stay below the 2^26 that the 27-bit accumulator holds.
+
+The lane tail proof assumes that every lane symbol is a PAM3 level. The TX history
+in ``hek_ecctl`` is not reset, so this holds once it has filled, which happens long
+before the first correlation pass. The bounds of LOAD, BACKOFF and HOLD are not
+proved yet. LOAD waits on energy results from ``hek_rxfront``, BACKOFF on a
+product of two settings, and HOLD is not in the RTL yet. The simulation form of
+HOLD's bound (``p_hold_bound``, at most ``PEER_TIMEOUT`` * 1,024 slots before the
+first loud block) is already in ``hek_probe_props.sv``.
+
 Not covered yet
 ---------------
 
-Coverage, formal proofs and the layout flow are not run yet. The known issues list
-what is missing and why.
+The layout flow is not run yet. The known issues list what is missing and why.
