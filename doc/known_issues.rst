@@ -62,9 +62,9 @@ Features not built yet
        or writes START and STOP together or one over a pending one at the top level
        (``c_start_and_stop``, ``c_command_replaced``).
    * - proofs not done
-     - The phase bounds of LOAD, BACKOFF and HOLD are not proved, and the lane
-       accumulators are checked in simulation only, because their proof did not
-       end within five minutes.
+     - The phase bounds of LOAD, BACKOFF and HOLD are not proved. BACKOFF's and
+       HOLD's are checked in simulation. The lane accumulators are checked in
+       simulation only, because their proof did not end within five minutes.
    * - layout and equivalence
      - ``make pnr`` is a stub that fails, and no equivalence check is run. The
        synthesized netlist has not been simulated.

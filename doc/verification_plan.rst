@@ -317,7 +317,8 @@ proof assumes it, and the other unit's proof asserts the same thing.
    * - ``hek_probe_phases``
      - PROBE ends within 96 slots and CORRELATE within 32,767. QUIET and CONVERGE
        end within their timeout times 1,024 slots, or one slot for a timeout of 0.
-       The bound of a phase is proved with its settings held while it lasts.
+       The bounds are proved for any settings, held from reset on. In simulation
+       they are checked wherever the settings did not change within the phase.
      - full size, induction depth 4
    * - ``hek_ecctl``
      - A lane ALU writes only when its bank shifts. A selected head always starts
@@ -353,9 +354,11 @@ The lane tail proof assumes that every lane symbol is a PAM3 level. The TX histo
 in ``hek_ecctl`` is not reset, so this holds once it has filled, which happens long
 before the first correlation pass. The bounds of LOAD, BACKOFF and HOLD are not
 proved yet. LOAD waits on energy results from ``hek_rxfront``, BACKOFF on a
-product of two settings, and HOLD is not in the RTL yet. The simulation form of
-HOLD's bound (``p_hold_bound``, at most ``PEER_TIMEOUT`` * 1,024 slots before the
-first loud block) is already in ``hek_probe_props.sv``.
+product of two settings that the proof did not manage within three minutes, and
+HOLD is not in the RTL yet. The simulation forms of both are in
+``hek_probe_props.sv``: BACKOFF lasts at most (2^``WIDTH`` - 1) * ``UNIT`` slots
+after its first (``p_backoff_bound``), and HOLD at most ``PEER_TIMEOUT`` * 1,024
+slots before its first loud block (``p_hold_bound``).
 
 Not covered yet
 ---------------

@@ -111,7 +111,9 @@ module hek_probe_props
   logic [SlotsWidth-1:0] slots_q;
   logic [SlotsWidth-1:0] slots;
   logic entered;
-  hek_cfg_t entry_cfg_q;
+  hek_cfg_t cfg_q;
+  logic cfg_same;
+  logic cfg_changed_q;
   logic settled;
 
   assign entered = phase != last_phase_q || quiet_again_q;
@@ -137,13 +139,25 @@ module hek_probe_props
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (entered) begin
-      entry_cfg_q <= cfg_i;
+  // settings unchanged from the cycle before the phase began, in which BACKOFF
+  // draws its length
+  assign cfg_same = cfg_i == cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= CfgReset;
+      cfg_changed_q <= 1'b0;
+    end else begin
+      cfg_q <= cfg_i;
+      if (entered) begin
+        cfg_changed_q <= !cfg_same;
+      end else if (!cfg_same) begin
+        cfg_changed_q <= 1'b1;
+      end
     end
   end
 
-  assign settled = entered || cfg_i == entry_cfg_q;
+  assign settled = cfg_same && (entered || !cfg_changed_q);
 
   // phase bounds in slots: a timeout of T leaves after at most T * 1024 slots
   function automatic logic [SlotsWidth-1:0] timeout_slots(logic [7:0] units);
@@ -155,12 +169,19 @@ module hek_probe_props
   logic quiet_bound;
   logic converge_bound;
   logic hold_bound;
+  logic backoff_bound;
+  logic [SlotsWidth-1:0] backoff_slots;
   logic loud_q;
 
   assign probe_bound = phase != PhProbe || slots < SlotsWidth'(LeadInSlots);
   assign correlate_bound = phase != PhCorrelate || slots < SlotsWidth'(PnPeriod);
   assign quiet_bound = phase != PhQuiet || slots <= timeout_slots(cfg_i.quiet_timeout);
   assign converge_bound = phase != PhConverge || slots <= timeout_slots(cfg_i.conv_timeout);
+
+  // BACKOFF lasts at most (2^WIDTH - 1) * UNIT slots after its first. This one is
+  // checked in simulation only, because its proof needs a product of two settings.
+  assign backoff_slots = SlotsWidth'((8'd1 << cfg_i.backoff_width) - 8'd1) * SlotsWidth'(cfg_i.backoff_unit);
+  assign backoff_bound = phase != PhBackoff || slots <= backoff_slots;
 
   // HOLD waits PEER_TIMEOUT * 1024 slots for its first loud block
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,10 +198,13 @@ module hek_probe_props
       || slots <= timeout_slots({4'b0000, cfg_i.peer_timeout});
 
 `ifdef FORMAL
+  // the phase bounds are proved for any settings, held from reset on
   logic initial_q = 1'b1;
+  hek_cfg_t held_cfg_q;
 
   always_ff @(posedge clk_i) begin
     initial_q <= 1'b0;
+    held_cfg_q <= cfg_i;
   end
 
   always_comb begin
@@ -189,7 +213,7 @@ module hek_probe_props
     end
 `ifdef HEK_FORMAL_PHASES
     if (!initial_q) begin
-      assume (cfg_i == entry_cfg_q || entered);
+      assume (cfg_i == held_cfg_q);
     end
 `endif
   end
@@ -266,6 +290,8 @@ module hek_probe_props
   p_quiet_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> quiet_bound);
   p_converge_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
       settled |-> converge_bound);
+  p_backoff_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      settled |-> backoff_bound);
   p_hold_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> hold_bound);
 `endif
 
