@@ -2,30 +2,29 @@
 module hek_cover
   import hek_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          adc_strobe_i,
-    input logic             [AdcWidth-1:0] adc_data_i,
-    input logic                          psel_i,
-    input logic                          penable_i,
-    input logic                          pwrite_i,
-    input logic             [       7:0] paddr_i,
-    input logic             [      31:0] pwdata_i,
-    input logic                          pready_o,
-    input logic                          pslverr_o,
-    input logic                          pi_step_o,
-    input logic                          pcs_rx_valid_o,
-    input hek_cfg_t                      cfg,
-    input hek_cmd_t                      cmd,
-    input hek_slot_t                     slot,
-    input hek_ctl_t                      ctl,
-    input hek_train_status_t             train_status,
-    input hek_irq_t                      probe_events,
-    input hek_ec_status_t                ec_status,
-    input hek_coef_req_t                 coef_req,
-    input hek_coef_rsp_t                 ec_coef,
-    input hek_coef_rsp_t                 ffe_coef,
-    input hek_coef_rsp_t                 dfe_coef
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             adc_strobe_i,
+    input logic              [AdcWidth-1:0] adc_data_i,
+    input logic                             psel_i,
+    input logic                             penable_i,
+    input logic                             pwrite_i,
+    input logic              [         7:0] paddr_i,
+    input logic              [        31:0] pwdata_i,
+    input logic                             pready_o,
+    input logic                             pslverr_o,
+    input logic                             pi_step_o,
+    input logic                             pcs_rx_valid_o,
+    input hek_cmd_t                         cmd,
+    input hek_slot_t                        slot,
+    input hek_ctl_t                         ctl,
+    input hek_train_status_t                train_status,
+    input hek_irq_t                         probe_events,
+    input hek_ec_status_t                   ec_status,
+    input hek_coef_req_t                    coef_req,
+    input hek_coef_rsp_t                    ec_coef,
+    input hek_coef_rsp_t                    ffe_coef,
+    input hek_coef_rsp_t                    dfe_coef
 );
 
   localparam logic [7:0] LastFourTaps = 8'(NumEcTaps - 4);
@@ -131,60 +130,71 @@ module hek_cover
   `undef HEK_LOSS
 
   // slot lengths of 9, 10 and 11 cycles
-  c_slot_9: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_end && slot.slot_cycle == 4'd8);
-  c_slot_10: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_end && slot.slot_cycle == 4'd9);
-  c_slot_11: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_end && slot.slot_cycle == 4'd10);
+  c_slot_9 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) slot_end && slot.slot_cycle == 4'd8);
+  c_slot_10 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) slot_end && slot.slot_cycle == 4'd9);
+  c_slot_11 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) slot_end && slot.slot_cycle == 4'd10);
 
   // attempts, retries and commands
-  c_retries_exhausted: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  c_retries_exhausted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       changed && phase == PhFail && probe_events.attempt_failed);
-  c_start_and_stop: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  c_start_and_stop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_write && address == RegTrain && pwdata_i[1:0] == 2'b11);
-  c_command_replaced: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  c_command_replaced :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       (cmd.start || cmd.stop) ##1 (!(cmd.start || cmd.stop) && !slot_end) [* 0: 9]
       ##1 (cmd.start || cmd.stop));
-  c_seed_on_advance: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd.seed_load && slot_end);
-  c_link_up_slave: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      probe_events.link_up && ctl.role);
-  c_link_up_master: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      probe_events.link_up && !ctl.role);
-  c_pcs_code: cover property (@(posedge clk_i) disable iff (!rst_ni) probe_events.tx_code);
+  c_seed_on_advance :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cmd.seed_load && slot_end);
+  c_link_up_slave :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) probe_events.link_up && ctl.role);
+  c_link_up_master :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) probe_events.link_up && !ctl.role);
+  c_pcs_code :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) probe_events.tx_code);
 
   // echo canceller load and TDR
-  c_load_latency_0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  c_load_latency_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       ec_status.loaded && ctl.conv_latency == 3'd0);
-  c_load_latency_7: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  c_load_latency_7 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       ec_status.loaded && ctl.conv_latency == 3'd7);
-  c_tdr_last_four_taps: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      $rose(ec_status.tdr_done) ##1 ec_status.tdr_lag >= LastFourTaps
-      && ec_status.tdr_lag != 8'hFF);
-  c_clip_in_probe: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  c_tdr_last_four_taps :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      ec_status.tdr_done
+  ) ##1 ec_status.tdr_lag >= LastFourTaps && ec_status.tdr_lag != 8'hFF);
+  c_clip_in_probe :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       clip && phase inside {PhProbe, PhCorrelate});
 
   // timing steps
-  c_step_in_lms: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  c_step_in_lms :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       pi_step_o && phase inside {PhConverge, PhData});
-  c_manual_step: cover property (@(posedge clk_i) disable iff (!rst_ni) cmd.step);
+  c_manual_step :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cmd.step);
 
   // coefficient readback of each bank, in training and in DATA
-  c_readback_ec: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      ec_coef.valid && bank_q == BankEc);
-  c_readback_ffe: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      ffe_coef.valid && bank_q == BankFfe);
-  c_readback_dfe: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      dfe_coef.valid && bank_q == BankDfe);
-  c_readback_in_data: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      coef_req.start && phase == PhData);
+  c_readback_ec :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ec_coef.valid && bank_q == BankEc);
+  c_readback_ffe :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ffe_coef.valid && bank_q == BankFfe);
+  c_readback_dfe :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dfe_coef.valid && bank_q == BankDfe);
+  c_readback_in_data :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) coef_req.start && phase == PhData);
 
   // APB
-  c_access_after_reset: cover property (@(posedge clk_i) reset_ended && psel_i);
-  c_error_response: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      pready_o && pslverr_o);
-  c_decision_in_data: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      pcs_rx_valid_o && phase == PhData);
+  c_access_after_reset :
+  cover property (@(posedge clk_i) reset_ended && psel_i);
+  c_error_response :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pready_o && pslverr_o);
+  c_decision_in_data :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pcs_rx_valid_o && phase == PhData);
 
 endmodule

@@ -13,7 +13,6 @@ bind hek_top hek_cover u_cover (
     .pslverr_o     (pslverr_o),
     .pi_step_o     (pi_step_o),
     .pcs_rx_valid_o(pcs_rx_valid_o),
-    .cfg           (cfg),
     .cmd           (cmd),
     .slot          (slot),
     .ctl           (ctl),

@@ -4,8 +4,8 @@
 module hek_dfe_props
   import hek_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_ni,
+    input logic                           clk_i,
+    input logic                           rst_ni,
     input logic                           rotate,
     input logic                           updating,
     input logic                           clearing,
@@ -64,7 +64,9 @@ module hek_dfe_props
       end else if (!updating_q) begin
         step_ok[bank] = bank_q[bank][BankWords-1] === head_past_q[bank];
       end else begin
-        step_ok[bank] = `HEK_UNKNOWN(head_past_q[bank]) || (change <= StepMax && change >= -StepMax);
+        step_ok[bank] =
+        `HEK_UNKNOWN(head_past_q[bank])
+        || (change <= StepMax && change >= -StepMax);
       end
     end
   end
@@ -82,13 +84,19 @@ module hek_dfe_props
     end
   end
 
-  f_held: assert property (@(posedge clk_i) !started_q || rotate_q || &held);
-  f_one_write: assert property (@(posedge clk_i) !started_q || !rotate_q || &shifted);
-  f_step_no_wrap: assert property (@(posedge clk_i) !started_q || !rotate_q || &step_ok);
+  f_held :
+  assert property (@(posedge clk_i) !started_q || rotate_q || &held);
+  f_one_write :
+  assert property (@(posedge clk_i) !started_q || !rotate_q || &shifted);
+  f_step_no_wrap :
+  assert property (@(posedge clk_i) !started_q || !rotate_q || &step_ok);
 `else
-  p_held: assert property (@(posedge clk_i) disable iff (!rst_ni) !rotate |=> &held);
-  p_one_write: assert property (@(posedge clk_i) disable iff (!rst_ni) rotate |=> &shifted);
-  p_step_no_wrap: assert property (@(posedge clk_i) disable iff (!rst_ni) rotate |=> &step_ok);
+  p_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rotate |=> &held);
+  p_one_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rotate |=> &shifted);
+  p_step_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rotate |=> &step_ok);
 `endif
 
 endmodule

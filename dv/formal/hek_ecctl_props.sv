@@ -86,29 +86,37 @@ module hek_ecctl_props
     end
   end
 
-  f_write_with_shift: assert property (@(posedge clk_i)
-      !rst_ni || lane_cmd_o.alu_op == AluHold || lane_cmd_o.shift);
-  f_select_first: assert property (@(posedge clk_i)
+  f_write_with_shift :
+  assert property (@(posedge clk_i) !rst_ni || lane_cmd_o.alu_op == AluHold || lane_cmd_o.shift);
+  f_select_first :
+  assert property (@(posedge clk_i)
       !rst_ni || lane_cmd_o.tree_op != TreeSelect || lane_cmd_o.acc_first);
-  f_seen: assert property (@(posedge clk_i) !rst_ni || seen_q == slot_seen_q);
-  f_adds_bound: assert property (@(posedge clk_i) !rst_ni || adds_ok);
-  f_adds_in_pass: assert property (@(posedge clk_i) !rst_ni || adds_in_pass);
+  f_seen :
+  assert property (@(posedge clk_i) !rst_ni || seen_q == slot_seen_q);
+  f_adds_bound :
+  assert property (@(posedge clk_i) !rst_ni || adds_ok);
+  f_adds_in_pass :
+  assert property (@(posedge clk_i) !rst_ni || adds_in_pass);
 `else
-  p_write_with_shift: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_write_with_shift :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_cmd_o.alu_op != AluHold |-> lane_cmd_o.shift);
-  p_select_first: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_select_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_cmd_o.tree_op == TreeSelect |-> lane_cmd_o.acc_first);
-  p_adds_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) adds_ok);
-  p_adds_in_pass: assert property (@(posedge clk_i) disable iff (!rst_ni) adds_in_pass);
+  p_adds_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adds_ok);
+  p_adds_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adds_in_pass);
 `endif
 
 endmodule
 
 bind hek_ecctl hek_ecctl_props u_ecctl_props (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .slot_i    (slot_i),
-    .ctl_i     (ctl_i),
-    .lane_cmd_o(lane_cmd_o),
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .slot_i     (slot_i),
+    .ctl_i      (ctl_i),
+    .lane_cmd_o (lane_cmd_o),
     .slot_seen_q(slot_seen_q)
 );

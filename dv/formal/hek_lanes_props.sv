@@ -5,11 +5,11 @@ module hek_lanes_props
   import hek_pkg::*;
   import hek_ec_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input hek_lane_cmd_t                        lane_cmd_i,
-    input hek_lane_rsp_t                        lane_rsp_o,
-    input logic signed         [WordWidth-1:0] bank_q      [NumLanes][BankDepth]
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input hek_lane_cmd_t                 lane_cmd_i,
+    input hek_lane_rsp_t                 lane_rsp_o,
+    input logic signed   [WordWidth-1:0] bank_q    [NumLanes][BankDepth]
 );
 
   // reference arithmetic in 32 bits, which no legal sum can reach
@@ -34,7 +34,7 @@ module hek_lanes_props
   endfunction
 
   // expected tail of each lane and the expected tree sum, from the head words alone
-  ref_t expected_tail[NumLanes];
+  ref_t expected_tail [NumLanes];
   ref_t expected_tree;
 
   always_comb begin
@@ -50,9 +50,9 @@ module hek_lanes_props
       coef = ref_t'($signed(bank_q[lane][0][WordWidth-1:HeadLsb]));
       case (lane_cmd_i.alu_op)
         AluFirst: expected_tail[lane] = saturate(times(symbol, operand));
-        AluAdd: expected_tail[lane] = saturate(head + times(symbol, operand));
-        AluLoad: expected_tail[lane] = saturate(2 * (head + operand));
-        default: expected_tail[lane] = head;
+        AluAdd:   expected_tail[lane] = saturate(head + times(symbol, operand));
+        AluLoad:  expected_tail[lane] = saturate(2 * (head + operand));
+        default:  expected_tail[lane] = head;
       endcase
       if (lane_cmd_i.tree_op == TreeProduct) begin
         expected_tree = expected_tree + times(symbol, coef);
@@ -75,11 +75,11 @@ module hek_lanes_props
     if (!rst_ni) begin
       shadow_q[0] <= '0;
       shadow_q[1] <= '0;
-      adds_q[0] <= '0;
-      adds_q[1] <= '0;
+      adds_q[0]   <= '0;
+      adds_q[1]   <= '0;
     end else if (lane_cmd_i.tree_op != TreeOff) begin
       shadow_q[acc_phase] <= expected_acc;
-      adds_q[acc_phase] <= lane_cmd_i.acc_first ? 3'd1 : adds_q[acc_phase] + 3'd1;
+      adds_q[acc_phase]   <= lane_cmd_i.acc_first ? 3'd1 : adds_q[acc_phase] + 3'd1;
     end
   end
 
@@ -90,8 +90,8 @@ module hek_lanes_props
   logic started_q;
 
   always_ff @(posedge clk_i) begin
-    bank_past_q <= bank_q;
-    tail_past_q <= expected_tail;
+    bank_past_q  <= bank_q;
+    tail_past_q  <= expected_tail;
     shift_past_q <= lane_cmd_i.shift;
   end
 
@@ -116,8 +116,9 @@ module hek_lanes_props
       for (int unsigned word = 0; word < BankDepth - 1; word++) begin
         bank_shifted[lane] &= bank_q[lane][word] === bank_past_q[lane][word+1];
       end
-      tail_exact[lane] = `HEK_UNKNOWN(tail_past_q[lane])
-          || ref_t'(bank_q[lane][BankDepth-1]) === tail_past_q[lane];
+      tail_exact[lane] =
+      `HEK_UNKNOWN(tail_past_q[lane])
+      || ref_t'(bank_q[lane][BankDepth-1]) === tail_past_q[lane];
     end
   end
 
@@ -138,25 +139,36 @@ module hek_lanes_props
     end
   end
 
-  f_bank_held: assert property (@(posedge clk_i) !started_q || shift_past_q || &bank_held);
-  f_one_write: assert property (@(posedge clk_i) !started_q || !shift_past_q || &bank_shifted);
+  f_bank_held :
+  assert property (@(posedge clk_i) !started_q || shift_past_q || &bank_held);
+  f_one_write :
+  assert property (@(posedge clk_i) !started_q || !shift_past_q || &bank_shifted);
 `ifdef HEK_FORMAL_TAIL
-  f_tail_exact: assert property (@(posedge clk_i) !started_q || !shift_past_q || &tail_exact);
+  f_tail_exact :
+  assert property (@(posedge clk_i) !started_q || !shift_past_q || &tail_exact);
 `endif
 `else
-  p_bank_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !lane_cmd_i.shift |=> &bank_held);
-  p_one_write: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lane_cmd_i.shift |=> &bank_shifted);
-  p_tail_exact: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lane_cmd_i.shift |=> &tail_exact);
+  p_bank_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lane_cmd_i.shift |=> &bank_held);
+  p_one_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_cmd_i.shift |=> &bank_shifted);
+  p_tail_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_cmd_i.shift |=> &tail_exact);
   // The accumulators are checked here only. Their proof did not finish within five
   // minutes, even at four lanes, and the bound follows from the command contract,
   // because four adds of at most 24 * 2^19 stay below 2^26.
-  p_acc_exact: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (`HEK_UNKNOWN(shadow_q[0]) || ref_t'($signed(lane_rsp_o.acc0)) == shadow_q[0])
-      && (`HEK_UNKNOWN(shadow_q[1]) || ref_t'($signed(lane_rsp_o.acc1)) == shadow_q[1]));
-  p_acc_adds: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_acc_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (
+  `HEK_UNKNOWN(shadow_q[0])
+  || ref_t'($signed(
+      lane_rsp_o.acc0
+  )) == shadow_q[0]) && (
+  `HEK_UNKNOWN(shadow_q[1])
+  || ref_t'($signed(
+      lane_rsp_o.acc1
+  )) == shadow_q[1]));
+  p_acc_adds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_cmd_i.tree_op != TreeOff && !lane_cmd_i.acc_first |-> adds_q[acc_phase] < 3'(MaxAdds));
 `endif
 

@@ -2,20 +2,20 @@
 module hek_probe_props
   import hek_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        adc_strobe_i,
-    input hek_cfg_t                    cfg_i,
-    input hek_energy_t                 energy_i,
-    input logic              [    1:0] pcs_tx_symbol_i,
-    input hek_slot_t                   slot_o,
-    input hek_ctl_t                    ctl_o,
-    input logic                        dac_strobe_o,
-    input logic              [    1:0] dac_symbol_o,
-    input logic                        pcs_tx_req_o,
-    input logic              [   17:0] timer_q,
-    input logic                        quiet_fresh_q,
-    input logic                        enter_quiet
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               adc_strobe_i,
+    input hek_cfg_t           cfg_i,
+    input hek_energy_t        energy_i,
+    input logic        [ 1:0] pcs_tx_symbol_i,
+    input hek_slot_t          slot_o,
+    input hek_ctl_t           ctl_o,
+    input logic               dac_strobe_o,
+    input logic        [ 1:0] dac_symbol_o,
+    input logic               pcs_tx_req_o,
+    input logic        [17:0] timer_q,
+    input logic               quiet_fresh_q,
+    input logic               enter_quiet
 );
 
   localparam logic [SlotIndexWidth-1:0] LastProbeSlot = SlotIndexWidth'(LeadInSlots - 1);
@@ -65,10 +65,10 @@ module hek_probe_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_end_q <= 1'b0;
+      slot_end_q   <= 1'b0;
       slot_cycle_q <= '1;
     end else begin
-      slot_end_q <= adc_strobe_i && slot_o.phase;
+      slot_end_q   <= adc_strobe_i && slot_o.phase;
       slot_cycle_q <= slot_o.slot_cycle;
     end
   end
@@ -97,7 +97,7 @@ module hek_probe_props
   logic silent;
   logic pn_level;
 
-  assign silent = dac_symbol_o == 2'b00;
+  assign silent   = dac_symbol_o == 2'b00;
   assign pn_level = dac_symbol_o == 2'b01 || dac_symbol_o == 2'b11;
 
   // Slot starts since the phase was entered, counted in the cycle that shows the new
@@ -160,8 +160,8 @@ module hek_probe_props
   assign settled = cfg_same && (entered || !cfg_changed_q);
 
   // phase bounds in slots: a timeout of T leaves after at most T * 1024 slots
-  function automatic logic [SlotsWidth-1:0] timeout_slots(logic [7:0] units);
-    return units == '0 ? SlotsWidth'(1) : {2'b00, units, 10'b0};
+  function automatic logic [SlotsWidth-1:0] timeout_slots(logic [7:0] count);
+    return count == '0 ? SlotsWidth'(1) : {2'b00, count, 10'b0};
   endfunction
 
   logic probe_bound;
@@ -194,8 +194,9 @@ module hek_probe_props
     end
   end
 
-  assign hold_bound = phase != PhHold || loud_q
-      || slots <= timeout_slots({4'b0000, cfg_i.peer_timeout});
+  assign hold_bound = phase != PhHold || loud_q || slots <= timeout_slots(
+      {4'b0000, cfg_i.peer_timeout}
+  );
 
 `ifdef FORMAL
   // the phase bounds are proved for any settings, held from reset on
@@ -203,7 +204,7 @@ module hek_probe_props
   hek_cfg_t held_cfg_q;
 
   always_ff @(posedge clk_i) begin
-    initial_q <= 1'b0;
+    initial_q  <= 1'b0;
     held_cfg_q <= cfg_i;
   end
 
@@ -219,80 +220,114 @@ module hek_probe_props
   end
 
   // PCS requests and DAC symbols
-  f_req_in_pcs_phase: assert property (@(posedge clk_i) !rst_ni || !pcs_tx_req_o || pcs_phase_q);
-  f_req_answered: assert property (@(posedge clk_i)
-      !rst_ni || !req_q || (dac_strobe_o && dac_symbol_o == taken_q));
-  f_strobe_pulse: assert property (@(posedge clk_i) !rst_ni || !(strobe_q && dac_strobe_o));
-  f_no_request_after_req: assert property (@(posedge clk_i) !rst_ni || !(req_q && pcs_tx_req_o));
-  f_pcs_symbol_needs_req: assert property (@(posedge clk_i)
-      !rst_ni || !dac_strobe_o || !pcs_phase_q || req_q);
-  f_pn_only_in_startup: assert property (@(posedge clk_i)
+  f_req_in_pcs_phase :
+  assert property (@(posedge clk_i) !rst_ni || !pcs_tx_req_o || pcs_phase_q);
+  f_req_answered :
+  assert property (@(posedge clk_i) !rst_ni || !req_q || (dac_strobe_o && dac_symbol_o == taken_q));
+  f_strobe_pulse :
+  assert property (@(posedge clk_i) !rst_ni || !(strobe_q && dac_strobe_o));
+  f_no_request_after_req :
+  assert property (@(posedge clk_i) !rst_ni || !(req_q && pcs_tx_req_o));
+  f_pcs_symbol_needs_req :
+  assert property (@(posedge clk_i) !rst_ni || !dac_strobe_o || !pcs_phase_q || req_q);
+  f_pn_only_in_startup :
+  assert property (@(posedge clk_i)
       !rst_ni || !dac_strobe_o || pcs_phase_q || pn_phase_q || silent);
-  f_pn_is_pam3: assert property (@(posedge clk_i)
-      !rst_ni || !dac_strobe_o || !pn_phase_q || pn_level);
-  f_slot_start: assert property (@(posedge clk_i) !rst_ni || slot_o.slot_start == slot_end_q);
-  f_slot_cycle: assert property (@(posedge clk_i) !rst_ni || slot_o.slot_cycle == next_cycle);
-  f_attempt_in_probe: assert property (@(posedge clk_i)
-      !rst_ni || !ctl_o.attempt_start || phase == PhProbe);
-  f_idle_before_slots: assert property (@(posedge clk_i)
+  f_pn_is_pam3 :
+  assert property (@(posedge clk_i) !rst_ni || !dac_strobe_o || !pn_phase_q || pn_level);
+  f_slot_start :
+  assert property (@(posedge clk_i) !rst_ni || slot_o.slot_start == slot_end_q);
+  f_slot_cycle :
+  assert property (@(posedge clk_i) !rst_ni || slot_o.slot_cycle == next_cycle);
+  f_attempt_in_probe :
+  assert property (@(posedge clk_i) !rst_ni || !ctl_o.attempt_start || phase == PhProbe);
+  f_idle_before_slots :
+  assert property (@(posedge clk_i)
       !rst_ni || seen_q || phase inside {PhIdle, PhQuiet, PhFail}
       || (slot_o.slot_start && phase inside {PhBackoff, PhProbe}));
-  f_ctl_steady: assert property (@(posedge clk_i) !rst_ni || $past(!rst_ni) || ctl_steady);
+  f_ctl_steady :
+  assert property (@(posedge clk_i) !rst_ni || $past(!rst_ni) || ctl_steady);
 
 `ifdef HEK_FORMAL_PHASES
   // helpers that tie the bounds to the slot index and the phase timer
-  f_probe_index: assert property (@(posedge clk_i)
+  f_probe_index :
+  assert property (@(posedge clk_i)
       !rst_ni || phase != PhProbe || SlotsWidth'(ctl_o.slot_index) == slots);
-  f_correlate_index: assert property (@(posedge clk_i)
+  f_correlate_index :
+  assert property (@(posedge clk_i)
       !rst_ni || phase != PhCorrelate || SlotsWidth'(ctl_o.slot_index) == slots + SlotsWidth'(LeadInSlots));
-  f_quiet_timer: assert property (@(posedge clk_i)
+  f_quiet_timer :
+  assert property (@(posedge clk_i)
       !rst_ni || phase != PhQuiet || quiet_fresh_q || SlotsWidth'(timer_q) == slots
       || SlotsWidth'(timer_q) + 1'b1 == slots);
-  f_quiet_fresh: assert property (@(posedge clk_i)
-      !rst_ni || phase != PhQuiet || !quiet_fresh_q || slots == '0);
-  f_converge_timer: assert property (@(posedge clk_i)
+  f_quiet_fresh :
+  assert property (@(posedge clk_i) !rst_ni || phase != PhQuiet || !quiet_fresh_q || slots == '0);
+  f_converge_timer :
+  assert property (@(posedge clk_i)
       !rst_ni || phase != PhConverge || SlotsWidth'(timer_q) == slots);
 
-  f_probe_bound: assert property (@(posedge clk_i) !rst_ni || probe_bound);
-  f_correlate_bound: assert property (@(posedge clk_i) !rst_ni || correlate_bound);
-  f_quiet_bound: assert property (@(posedge clk_i) !rst_ni || quiet_bound);
-  f_converge_bound: assert property (@(posedge clk_i) !rst_ni || converge_bound);
+  f_probe_bound :
+  assert property (@(posedge clk_i) !rst_ni || probe_bound);
+  f_correlate_bound :
+  assert property (@(posedge clk_i) !rst_ni || correlate_bound);
+  f_quiet_bound :
+  assert property (@(posedge clk_i) !rst_ni || quiet_bound);
+  f_converge_bound :
+  assert property (@(posedge clk_i) !rst_ni || converge_bound);
 `endif
 `else
-  p_req_in_pcs_phase: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pcs_tx_req_o |-> $past(pcs_phase));
-  p_req_answered: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pcs_tx_req_o |=> dac_strobe_o && dac_symbol_o == $past(pcs_symbol));
-  p_no_request_after_req: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pcs_tx_req_o |=> !pcs_tx_req_o);
-  p_strobe_pulse: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dac_strobe_o |=> !dac_strobe_o);
-  p_pcs_symbol_needs_req: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dac_strobe_o && $past(pcs_phase) |-> $past(pcs_tx_req_o));
-  p_pn_only_in_startup: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dac_strobe_o && !$past(pcs_phase) && !$past(pn_phase) |-> silent);
-  p_pn_is_pam3: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dac_strobe_o && $past(pn_phase) |-> pn_level);
-  p_slot_start: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_o.slot_start == slot_end_q);
-  p_slot_cycle: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_o.slot_cycle == next_cycle);
-  p_attempt_in_probe: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctl_o.attempt_start |-> phase == PhProbe);
-  p_idle_before_slots: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_req_in_pcs_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pcs_tx_req_o |-> $past(pcs_phase));
+  p_req_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pcs_tx_req_o |=> dac_strobe_o && dac_symbol_o == $past(
+      pcs_symbol
+  ));
+  p_no_request_after_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pcs_tx_req_o |=> !pcs_tx_req_o);
+  p_strobe_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dac_strobe_o |=> !dac_strobe_o);
+  p_pcs_symbol_needs_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dac_strobe_o && $past(
+      pcs_phase
+  ) |-> $past(
+      pcs_tx_req_o
+  ));
+  p_pn_only_in_startup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dac_strobe_o && !$past(
+      pcs_phase
+  ) && !$past(
+      pn_phase
+  ) |-> silent);
+  p_pn_is_pam3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dac_strobe_o && $past(
+      pn_phase
+  ) |-> pn_level);
+  p_slot_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_o.slot_start == slot_end_q);
+  p_slot_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_o.slot_cycle == next_cycle);
+  p_attempt_in_probe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_o.attempt_start |-> phase == PhProbe);
+  p_idle_before_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !seen_q |-> phase inside {PhIdle, PhQuiet, PhFail}
       || (slot_o.slot_start && phase inside {PhBackoff, PhProbe}));
-  p_ctl_steady: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $past(rst_ni) |-> ctl_steady);
+  p_ctl_steady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> ctl_steady);
 
-  p_probe_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) probe_bound);
-  p_correlate_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) correlate_bound);
-  p_quiet_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> quiet_bound);
-  p_converge_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      settled |-> converge_bound);
-  p_backoff_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      settled |-> backoff_bound);
-  p_hold_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> hold_bound);
+  p_probe_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_bound);
+  p_correlate_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) correlate_bound);
+  p_quiet_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> quiet_bound);
+  p_converge_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> converge_bound);
+  p_backoff_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> backoff_bound);
+  p_hold_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> hold_bound);
 `endif
 
 endmodule

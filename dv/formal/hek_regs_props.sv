@@ -2,21 +2,21 @@
 module hek_regs_props
   import hek_pkg::*;
 (
-    input logic            clk_i,
-    input logic            rst_ni,
-    input logic            psel_i,
-    input logic            penable_i,
-    input logic            pwrite_i,
-    input logic [     7:0] paddr_i,
-    input logic [    31:0] pwdata_i,
-    input logic [    31:0] prdata_o,
-    input logic            pready_o,
-    input logic            pslverr_o,
-    input hek_cfg_t        cfg_o,
-    input hek_cmd_t        cmd_o,
-    input hek_coef_req_t   coef_req_o,
-    input hek_irq_t        irq_status_q,
-    input hek_irq_t        irq_enable_q
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 psel_i,
+    input logic                 penable_i,
+    input logic                 pwrite_i,
+    input logic          [ 7:0] paddr_i,
+    input logic          [31:0] pwdata_i,
+    input logic          [31:0] prdata_o,
+    input logic                 pready_o,
+    input logic                 pslverr_o,
+    input hek_cfg_t             cfg_o,
+    input hek_cmd_t             cmd_o,
+    input hek_coef_req_t        coef_req_o,
+    input hek_irq_t             irq_status_q,
+    input hek_irq_t             irq_enable_q
 );
 
   logic setup;
@@ -94,50 +94,78 @@ module hek_regs_props
     end
   end
 
-  f_reset_quiet: assert property (@(posedge clk_i) rst_ni || (!pready_o && !pslverr_o));
-  f_ready_in_access: assert property (@(posedge clk_i) !pready_o || access);
-  f_error_with_ready: assert property (@(posedge clk_i) !pslverr_o || pready_o);
-  f_wait_state: assert property (@(posedge clk_i) !rst_ni || !first_access || !pready_o);
-  f_second_cycle: assert property (@(posedge clk_i) !rst_ni || !second_access || pready_o);
-  f_straddle_ends: assert property (@(posedge clk_i)
-      !rst_ni || !(access && reset_q) || (pready_o && pslverr_o));
-  f_error_reads_zero: assert property (@(posedge clk_i) !pslverr_o || prdata_o == '0);
-  f_error_keeps_cfg: assert property (@(posedge clk_i) !rst_ni || !error_q || cfg_o == cfg_q);
-  f_error_no_command: assert property (@(posedge clk_i)
-      !rst_ni || !error_q || (cmd_o == '0 && !coef_req_o.start));
-  f_error_keeps_select: assert property (@(posedge clk_i)
+  f_reset_quiet :
+  assert property (@(posedge clk_i) rst_ni || (!pready_o && !pslverr_o));
+  f_ready_in_access :
+  assert property (@(posedge clk_i) !pready_o || access);
+  f_error_with_ready :
+  assert property (@(posedge clk_i) !pslverr_o || pready_o);
+  f_wait_state :
+  assert property (@(posedge clk_i) !rst_ni || !first_access || !pready_o);
+  f_second_cycle :
+  assert property (@(posedge clk_i) !rst_ni || !second_access || pready_o);
+  f_straddle_ends :
+  assert property (@(posedge clk_i) !rst_ni || !(access && reset_q) || (pready_o && pslverr_o));
+  f_error_reads_zero :
+  assert property (@(posedge clk_i) !pslverr_o || prdata_o == '0);
+  f_error_keeps_cfg :
+  assert property (@(posedge clk_i) !rst_ni || !error_q || cfg_o == cfg_q);
+  f_error_no_command :
+  assert property (@(posedge clk_i) !rst_ni || !error_q || (cmd_o == '0 && !coef_req_o.start));
+  f_error_keeps_select :
+  assert property (@(posedge clk_i)
       !rst_ni || !error_q
       || (coef_req_o.bank == coef_req_q.bank && coef_req_o.index == coef_req_q.index));
-  f_error_keeps_irq: assert property (@(posedge clk_i)
+  f_error_keeps_irq :
+  assert property (@(posedge clk_i)
       !rst_ni || !error_q
       || (irq_enable_q == irq_enable_past_q && (irq_status_q & irq_status_past_q) == irq_status_past_q));
 
-  f_cover_error_write: cover property (@(posedge clk_i) rst_ni && error_q && $past(pwrite_i));
-  f_cover_straddle: cover property (@(posedge clk_i) rst_ni && access && reset_q);
+  f_cover_error_write :
+  cover property (@(posedge clk_i) rst_ni && error_q && $past(pwrite_i));
+  f_cover_straddle :
+  cover property (@(posedge clk_i) rst_ni && access && reset_q);
 `else
   // the same properties as concurrent assertions for the simulator
-  p_reset_quiet: assert property (@(posedge clk_i) !rst_ni |-> !pready_o && !pslverr_o);
-  p_ready_in_access: assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> access);
-  p_error_with_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pslverr_o |-> pready_o);
-  p_wait_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      setup ##1 access |-> !pready_o);
-  p_second_cycle: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      setup ##1 access ##1 access |-> pready_o);
-  p_straddle_ends: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $rose(rst_ni) && access |-> pready_o && pslverr_o);
-  p_error_reads_zero: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pslverr_o |-> prdata_o == '0);
-  p_error_keeps_cfg: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pready_o && pslverr_o |=> cfg_o == $past(cfg_o));
-  p_error_no_command: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> !pready_o && !pslverr_o);
+  p_ready_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> access);
+  p_error_with_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o);
+  p_wait_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup ##1 access |-> !pready_o);
+  p_second_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup ##1 access ##1 access |-> pready_o);
+  p_straddle_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      rst_ni
+  ) && access |-> pready_o && pslverr_o);
+  p_error_reads_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> prdata_o == '0);
+  p_error_keeps_cfg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o && pslverr_o |=> cfg_o == $past(
+      cfg_o
+  ));
+  p_error_no_command :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       pready_o && pslverr_o |=> cmd_o == '0 && !coef_req_o.start);
-  p_error_keeps_select: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pready_o && pslverr_o |=> coef_req_o.bank == $past(coef_req_o.bank)
-      && coef_req_o.index == $past(coef_req_o.index));
-  p_error_keeps_irq: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pready_o && pslverr_o |=> irq_enable_q == $past(irq_enable_q)
-      && (irq_status_q & $past(irq_status_q)) == $past(irq_status_q));
+  p_error_keeps_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pready_o && pslverr_o |=> coef_req_o.bank == $past(
+      coef_req_o.bank
+  ) && coef_req_o.index == $past(
+      coef_req_o.index
+  ));
+  p_error_keeps_irq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pready_o && pslverr_o |=> irq_enable_q == $past(
+      irq_enable_q
+  ) && (irq_status_q & $past(
+      irq_status_q
+  )) == $past(
+      irq_status_q
+  ));
 `endif
 
 endmodule
