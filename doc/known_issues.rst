@@ -100,7 +100,7 @@ Weaknesses
   The Verilator suite starts from random two-state values and cannot see it. The
   cause was not traced.
 - The lane tail proof runs on one lane and assumes PAM3 symbols from ``hek_ecctl``,
-  whose TX history is not reset. The bank proof at 24 lanes takes about 90 seconds.
+  whose TX history is not reset. The bank proof at 24 lanes takes about 100 seconds, over the one minute aimed at.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish. The DFE and timing unit testbenches repeat the same checking and random

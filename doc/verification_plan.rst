@@ -284,8 +284,9 @@ Formal proofs
 test (``startup_master`` on ``c_noecho``) in the simulator named in
 ``tools/README.rst`` with every property file bound in. A task passes only when
 SymbiYosys ends in PASS. A failed or undecided proof, a time-out (180 s a task) or
-a missing tool fails the target. The proofs take about two minutes on two jobs, the
-simulator run about one more.
+a missing tool fails the target. On two jobs the whole target took about two minutes,
+of which the bank proof at 24 lanes took about 100 seconds and the simulator run about
+ten seconds.
 
 Each property file in ``dv/formal`` is bound to its unit and holds every property
 twice: as a clocked ``assert property`` of one expression for the proof, because
