@@ -140,8 +140,9 @@ def main():
     plan_covers = {name: count for (file_name, name), count in covers.items()
                    if file_name == PLAN_COVER_FILE}
     waived_covers = {}
+    # a listed cover point that has been hit no longer matches, so its row must go
     for kind, name, _, reason, number in exclusions:
-        if kind == "cover" and name in plan_covers:
+        if kind == "cover" and plan_covers.get(name) == 0:
             waived_covers[name] = reason
             used.add(number)
 
