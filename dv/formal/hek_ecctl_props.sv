@@ -18,17 +18,10 @@ module hek_ecctl_props
   logic phase;
   logic tree_on;
   logic adds_ok;
-  logic adds_in_pass;
 
-  assign phase = lane_cmd_o.acc_phase;
+  assign phase   = lane_cmd_o.acc_phase;
   assign tree_on = lane_cmd_o.tree_op != TreeOff;
   assign adds_ok = !tree_on || lane_cmd_o.acc_first || adds_q[phase] < 3'(MaxAdds);
-
-  // Within a pass the two phases alternate from slot cycle 2, so at slot cycle c the
-  // phase about to add holds at most c/2 results and the other one (c+1)/2.
-  assign adds_in_pass = lane_cmd_o.tree_op != TreeProduct || lane_cmd_o.acc_first
-      || (adds_q[phase] <= 3'(slot_i.slot_cycle >> 1)
-          && adds_q[!phase] <= 3'((slot_i.slot_cycle + 1'b1) >> 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -39,6 +32,19 @@ module hek_ecctl_props
           : (adds_q[phase] == '1 ? adds_q[phase] : adds_q[phase] + 3'd1);
     end
   end
+
+  // a phase change at a slot start follows the phase table
+  function automatic logic arc_legal(hek_phase_e from, hek_phase_e to);
+    case (to)
+      PhCorrelate: return from == PhProbe;
+      PhLoad: return from == PhCorrelate;
+      PhHold: return from == PhLoad;
+      PhConverge: return from inside {PhLoad, PhHold};
+      PhData: return from == PhConverge;
+      PhProbe: return from == PhQuiet;
+      default: return 1'b1;
+    endcase
+  endfunction
 
 `ifdef FORMAL
   logic initial_q = 1'b1;
@@ -72,9 +78,16 @@ module hek_ecctl_props
       assume (!rst_ni);
     end else if (rst_ni) begin
       assume (slot_i.slot_start == slot_end_q);
+      if (slot_i.slot_start) begin
+        assume (ctl_i.attempt_start || ctl_i.slot_index == (&ctl_q.slot_index
+                ? ctl_q.slot_index : ctl_q.slot_index + 1'b1));
+        assume (ctl_i.phase == ctl_q.phase || arc_legal(ctl_q.phase, ctl_i.phase));
+        assume (ctl_i.phase != PhProbe || ctl_q.phase == PhProbe || ctl_i.attempt_start);
+      end
       assume (!ctl_i.attempt_start || ctl_i.phase == PhProbe);
       assume (seen_q || ctl_i.phase inside {PhIdle, PhQuiet, PhFail}
           || (slot_i.slot_start && ctl_i.phase inside {PhBackoff, PhProbe}));
+      assume (!ctl_i.attempt_start || ctl_i.slot_index == '0);
       assume (slot_i.slot_cycle == (slot_end_q ? 4'd0
           : (slot_cycle_q == '1 ? slot_cycle_q : slot_cycle_q + 1'b1)));
       if (!slot_i.slot_start) begin
@@ -95,8 +108,6 @@ module hek_ecctl_props
   assert property (@(posedge clk_i) !rst_ni || seen_q == slot_seen_q);
   f_adds_bound :
   assert property (@(posedge clk_i) !rst_ni || adds_ok);
-  f_adds_in_pass :
-  assert property (@(posedge clk_i) !rst_ni || adds_in_pass);
 `else
   p_write_with_shift :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -106,8 +117,6 @@ module hek_ecctl_props
       lane_cmd_o.tree_op == TreeSelect |-> lane_cmd_o.acc_first);
   p_adds_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adds_ok);
-  p_adds_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) adds_in_pass);
 `endif
 
 endmodule

@@ -10,9 +10,8 @@ depth 2
 smtbmc yices
 
 [script]
-tails: !sed 's/NumLanes = 24;/NumLanes = 1;/' rtl/hek_pkg.sv > hek_pkg.sv
 banks: read_slang -D FORMAL -D SYNTHESIS -I rtl -I dv/formal rtl/hek_pkg.sv rtl/hek_ec_pkg.sv rtl/hek_lanes.sv dv/formal/hek_lanes_props.sv --top hek_lanes
-tails: read_slang -D FORMAL -D SYNTHESIS -D HEK_FORMAL_TAIL -I rtl -I dv/formal hek_pkg.sv rtl/hek_ec_pkg.sv rtl/hek_lanes.sv dv/formal/hek_lanes_props.sv --top hek_lanes
+tails: read_slang -D FORMAL -D SYNTHESIS -D HEK_FORMAL_TAIL -I rtl -I dv/formal rtl/hek_pkg.sv rtl/hek_ec_pkg.sv rtl/hek_lanes.sv dv/formal/hek_lanes_props.sv --top hek_lanes
 prep -flatten -top hek_lanes
 memory_map
 opt_clean

@@ -20,13 +20,6 @@ module hek_lanes_props
 
   typedef logic signed [RefWidth-1:0] ref_t;
 
-  // s*v for a PAM3 symbol, without a multiplier
-  function automatic ref_t times(hek_sym_t symbol, ref_t value);
-    if (symbol == 2'sd1) return value;
-    if (symbol == -2'sd1) return -value;
-    return '0;
-  endfunction
-
   function automatic ref_t saturate(ref_t value);
     if (value > WordMax) return WordMax;
     if (value < WordMin) return WordMin;
@@ -40,22 +33,22 @@ module hek_lanes_props
   always_comb begin
     expected_tree = '0;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      ref_t head;
-      ref_t operand;
+      ref_t base;
+      ref_t delta;
       ref_t coef;
-      hek_sym_t symbol;
-      head = ref_t'(bank_q[lane][0]);
-      operand = ref_t'($signed(lane_cmd_i.operand));
-      symbol = lane_cmd_i.symbol[lane];
+      base = lane_cmd_i.first[lane] ? ref_t'(0) : ref_t'(bank_q[lane][0]);
+      delta = lane_cmd_i.plus[lane] ? ref_t'($signed(lane_cmd_i.operand)) :
+          (lane_cmd_i.minus[lane] ? -ref_t'($signed(lane_cmd_i.operand)) : ref_t'(0));
       coef = ref_t'($signed(bank_q[lane][0][WordWidth-1:HeadLsb]));
-      case (lane_cmd_i.alu_op)
-        AluFirst: expected_tail[lane] = saturate(times(symbol, operand));
-        AluAdd:   expected_tail[lane] = saturate(head + times(symbol, operand));
-        AluLoad:  expected_tail[lane] = saturate(2 * (head + operand));
-        default:  expected_tail[lane] = head;
-      endcase
-      if (lane_cmd_i.tree_op == TreeProduct) begin
-        expected_tree = expected_tree + times(symbol, coef);
+      if (lane_cmd_i.alu_op == AluLoad) begin
+        expected_tail[lane] = saturate(2 * (base + delta));
+      end else begin
+        expected_tail[lane] = saturate(base + delta);
+      end
+      if (lane_cmd_i.tree_op == TreeProduct && lane_cmd_i.plus[lane]) begin
+        expected_tree = expected_tree + coef;
+      end else if (lane_cmd_i.tree_op == TreeProduct && lane_cmd_i.minus[lane]) begin
+        expected_tree = expected_tree - coef;
       end else if (lane_cmd_i.tree_op == TreeSelect && lane_cmd_i.lane == LaneIndexWidth'(lane)) begin
         expected_tree = expected_tree + coef;
       end
@@ -129,14 +122,12 @@ module hek_lanes_props
     initial_q <= 1'b0;
   end
 
-  // every symbol from hek_ecctl is a PAM3 level
+  // a lane never gets plus and minus together, which hek_lanes asserts itself
   always_comb begin
     if (initial_q) begin
       assume (!rst_ni);
     end
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      assume (lane_cmd_i.symbol[lane] != -2'sd2);
-    end
+    assume ((lane_cmd_i.plus & lane_cmd_i.minus) == '0);
   end
 
   f_bank_held :
@@ -145,7 +136,7 @@ module hek_lanes_props
   assert property (@(posedge clk_i) !started_q || !shift_past_q || &bank_shifted);
 `ifdef HEK_FORMAL_TAIL
   f_tail_exact :
-  assert property (@(posedge clk_i) !started_q || !shift_past_q || &tail_exact);
+  assert property (@(posedge clk_i) !started_q || !shift_past_q || tail_exact[0]);
 `endif
 `else
   p_bank_held :

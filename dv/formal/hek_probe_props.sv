@@ -85,6 +85,28 @@ module hek_probe_props
     end
   end
 
+  // a phase change at a slot start follows the phase table
+  function automatic logic arc_legal(hek_phase_e from, hek_phase_e to);
+    case (to)
+      PhCorrelate: return from == PhProbe;
+      PhLoad: return from == PhCorrelate;
+      PhHold: return from == PhLoad;
+      PhConverge: return from inside {PhLoad, PhHold};
+      PhData: return from == PhConverge;
+      PhProbe: return from == PhQuiet;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  logic slot_steps;
+
+  assign slot_steps = !slot_o.slot_start || ((ctl_o.attempt_start
+      || ctl_o.slot_index == (&ctl_q.slot_index ? ctl_q.slot_index : ctl_q.slot_index + 1'b1))
+      && (ctl_o.phase == ctl_q.phase || arc_legal(
+      ctl_q.phase, ctl_o.phase
+  )) && (ctl_o.phase != PhProbe || ctl_q.phase == PhProbe || ctl_o.attempt_start) &&
+      (!ctl_o.attempt_start || ctl_o.slot_index == '0));
+
   // between slot starts only a command or strobe loss changes the phase
   assign ctl_steady = slot_o.slot_start || (ctl_o.slot_index == ctl_q.slot_index
       && !ctl_o.attempt_start && !ctl_o.converge_start
@@ -245,6 +267,8 @@ module hek_probe_props
   assert property (@(posedge clk_i)
       !rst_ni || seen_q || phase inside {PhIdle, PhQuiet, PhFail}
       || (slot_o.slot_start && phase inside {PhBackoff, PhProbe}));
+  f_slot_steps :
+  assert property (@(posedge clk_i) !rst_ni || $past(!rst_ni) || slot_steps);
   f_ctl_steady :
   assert property (@(posedge clk_i) !rst_ni || $past(!rst_ni) || ctl_steady);
 
@@ -313,6 +337,8 @@ module hek_probe_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !seen_q |-> phase inside {PhIdle, PhQuiet, PhFail}
       || (slot_o.slot_start && phase inside {PhBackoff, PhProbe}));
+  p_slot_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> slot_steps);
   p_ctl_steady :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> ctl_steady);
 
