@@ -54,13 +54,18 @@ Features not built yet
        must be set for the cable. The testbench sets 3 for the long cables and 4 for
        short and c_tail.
    * - plan cover points
-     - Nine cover points of ``dv/cov/hek_cover.sv`` are not hit and are listed in
-       ``dv/cov/exclusions.txt``, so ``make coverage`` passes without them. HOLD is
-       not in the RTL (``c_load_to_hold``, ``c_hold_to_converge``, ``c_loss_hold``,
-       ``c_spacing_hold``). No test clips the ADC during the probe (``c_cause_clip``,
-       ``c_clip_in_probe``), lets CONVERGE or HOLD time out (``c_cause_timeout``),
-       or writes START and STOP together or one over a pending one at the top level
-       (``c_start_and_stop``, ``c_command_replaced``).
+     - Five cover points of ``dv/cov/hek_cover.sv`` are not hit and are listed in
+       ``dv/cov/exclusions.txt``, so ``make coverage`` passes without them. No test
+       clips the ADC during the probe (``c_cause_clip``, ``c_clip_in_probe``), lets
+       CONVERGE or HOLD time out (``c_cause_timeout``), or writes START and STOP
+       together or one over a pending one at the top level (``c_start_and_stop``,
+       ``c_command_replaced``).
+   * - ``make formal`` fails
+     - The ``hek_ecctl`` proof (at most four tree results per accumulator between
+       restarts) passed on the RTL before the lane command became registered. On
+       the current RTL its induction at depth 12 ends undecided, so the target
+       fails. No counterexample from reset was found with legal slot timing and
+       phase arcs at depth 24, but that bound does not reach a pass.
    * - proofs not done
      - The phase bounds of LOAD, BACKOFF and HOLD are not proved. BACKOFF's and
        HOLD's are checked in simulation. The lane accumulators are checked in
@@ -96,8 +101,8 @@ Weaknesses
   ``a_read_known`` in ``hek_regs`` twice (read data unknown at 6.27 and 6.41 us).
   The Verilator suite starts from random two-state values and cannot see it. The
   cause was not traced.
-- The lane tail proof runs on one lane and assumes PAM3 symbols from ``hek_ecctl``,
-  whose TX history is not reset. The bank proof at 24 lanes takes about 100 seconds, over the one minute aimed at.
+- The lane tail proof checks lane 0 of 24. The two lane proofs take about 80 and
+  100 seconds, over the one minute aimed at.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish. The DFE and timing unit testbenches repeat the same checking and random

@@ -225,16 +225,15 @@ longer matches anything, or when a test outside the known failures fails.
 A line counts as hit when every statement block that lists it was run, and a
 branch is one arm of an ``if``, a ``case`` or a ``?:``. The report gives the figures
 by unit and lists the lines and branch arms that were not reached. On two jobs the
-build took about 2.5 minutes and the suite on it about 7.7 minutes. It was not
+whole target took about 10 minutes, of which about 2.5 went to the build. It was not
 timed on eight cores.
 
 Exclusions and cover points that are still waiting for a test are listed with their
 reason in ``dv/cov/exclusions.txt``. A line or branch may be excluded only when it
 cannot be reached, and none is. Two of the lines that were not reached cannot be:
 the ``default`` arms of the write decode and of the readback bank select in
-``hek_regs``, whose other arms already take every value that gets there. Nine plan
-cover points wait for a test or for HOLD in the RTL, and the known issues list
-them.
+``hek_regs``, whose other arms already take every value that gets there. Five plan
+cover points wait for a test, and the known issues list them.
 
 The plan cover points are in ``dv/cov/hek_cover.sv``, bound into ``hek_top``:
 
@@ -260,32 +259,32 @@ target.
      - lines
      - branches
    * - ``hek_dfe``
-     - 97.8% (178 of 182)
-     - 90.0% (63 of 70)
+     - 97.9% (188 of 192)
+     - 88.2% (60 of 68)
    * - ``hek_ecctl``
-     - 100.0% (96 of 96)
-     - 92.2% (83 of 90)
+     - 99.1% (115 of 116)
+     - 89.1% (98 of 110)
    * - ``hek_ffe``
-     - 100.0% (82 of 82)
-     - 93.5% (58 of 62)
+     - 100.0% (110 of 110)
+     - 94.2% (81 of 86)
    * - ``hek_lanes``
-     - 100.0% (12 of 12)
-     - 90.0% (18 of 20)
+     - 100.0% (8 of 8)
+     - 100.0% (18 of 18)
    * - ``hek_probe``
-     - 94.7% (108 of 114)
-     - 96.9% (93 of 96)
+     - 93.8% (137 of 146)
+     - 93.0% (106 of 114)
    * - ``hek_regs``
-     - 98.9% (176 of 178)
+     - 98.9% (184 of 186)
      - 100.0% (14 of 14)
    * - ``hek_rxfront``
-     - 100.0% (75 of 75)
-     - 89.1% (82 of 92)
+     - 100.0% (72 of 72)
+     - 88.0% (81 of 92)
    * - ``hek_timing``
-     - 97.2% (70 of 72)
-     - 100.0% (48 of 48)
+     - 84.6% (55 of 65)
+     - 90.9% (40 of 44)
    * - all units
-     - 98.3% (797 of 811)
-     - 93.3% (459 of 492)
+     - 97.1% (869 of 895)
+     - 91.2% (498 of 546)
 
 Formal proofs
 -------------
@@ -294,9 +293,9 @@ Formal proofs
 test (``startup_master`` on ``c_noecho``) in the simulator named in
 ``tools/README.rst`` with every property file bound in. A task passes only when
 SymbiYosys ends in PASS. A failed or undecided proof, a time-out (180 s a task) or
-a missing tool fails the target. On two jobs the whole target took about two minutes,
-of which the bank proof at 24 lanes took about 100 seconds and the simulator run about
-ten seconds.
+a missing tool fails the target. On two jobs the whole target took about three minutes,
+of which the two lane proofs took about 80 and 100 seconds and the simulator run
+about ten seconds.
 
 Each property file in ``dv/formal`` is bound to its unit and holds every property
 twice: as a clocked ``assert property`` of one expression for the proof, because
@@ -323,18 +322,25 @@ proof assumes it, and the other unit's proof asserts the same thing.
        the next cycle carries a DAC strobe with the symbol taken. A DAC strobe of a
        CONVERGE or DATA slot always has its request. Outside PROBE to LOAD and
        CONVERGE and DATA the DAC symbol is 0, and a PN symbol is +1 or -1. The slot
-       cycle and the attempt control behave as ``hek_ecctl`` assumes.
+       cycle and the attempt control behave as ``hek_ecctl`` assumes: they change
+       between slot starts only towards IDLE, QUIET or FAIL, the slot index steps
+       by one, and a phase change at a slot start follows the phase table.
      - full size, induction depth 4
    * - ``hek_probe_phases``
-     - PROBE ends within 96 slots and CORRELATE within 32,767. QUIET and CONVERGE
-       end within their timeout times 1,024 slots, or one slot for a timeout of 0.
+     - PROBE ends within 96 slots and CORRELATE within 32,767. A master's QUIET
+       and CONVERGE end within their timeout times 1,024 slots, or one slot for a
+       timeout of 0. A slave's QUIET has no such bound, because its timer restarts
+       on loud blocks and does not run while it seeks a loud block.
        The bounds are proved for any settings, held from reset on. In simulation
        they are checked wherever the settings did not change within the phase.
      - full size, induction depth 4
    * - ``hek_ecctl``
      - A lane ALU writes only when its bank shifts. A selected head always starts
        the accumulator. No accumulator takes more than four tree results before it
-       starts again.
+       starts again. The proof assumes the slot timing and attempt control that
+       ``hek_probe_transmit`` proves, including the phase table's arcs at slot
+       starts. Since the lane command became registered, the induction no longer
+       closes, so this task fails (see the known issues).
      - full size, induction depth 12
    * - ``hek_lanes_banks``
      - A bank that does not shift keeps its eight words, and a bank that shifts
@@ -344,7 +350,7 @@ proof assumes it, and the other unit's proof asserts the same thing.
    * - ``hek_lanes_tails``
      - The tail written by the first, add and load operations equals the saturated
        result computed in 32 bits, so no word wraps.
-     - one lane (the lanes are identical), induction depth 2
+     - 24 lanes, checked on lane 0 (the lanes are identical), induction depth 2
    * - ``hek_ffe``
      - A bank holds or shifts by one word, and an LMS write moves a tap by at most
        2^11, so it never wraps.
@@ -361,9 +367,8 @@ accumulators are checked in simulation only (``p_acc_exact`` and ``p_acc_adds`` 
 lanes. Their bound follows from the ``hek_ecctl`` proof, because four results of
 at most 24 * 2^19 stay below the 2^26 that the 27-bit accumulator holds.
 
-The lane tail proof assumes that every lane symbol is a PAM3 level. The TX history
-in ``hek_ecctl`` is not reset, so this holds once it has filled, which happens long
-before the first correlation pass. The bounds of LOAD, BACKOFF and HOLD are not
+The lane proofs assume that no lane gets plus and minus together, which
+``hek_lanes`` asserts in simulation. The bounds of LOAD, BACKOFF and HOLD are not
 proved yet. LOAD waits on energy results from ``hek_rxfront``, BACKOFF on a
 product of two settings that the proof did not manage within three minutes, and
 HOLD is not in the RTL yet. The simulation forms of both are in

@@ -71,9 +71,9 @@ register defaults unless the test sets a field. The cable models are those of
 | slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 7,360, 30.0 dB, 0 errors in 200,077 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
 | slave mode, c1000 -100 ppm | as above | DATA after 8,410, 29.7 dB, 0 errors in 200,058 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
 | slave mode, c300_stub +100 ppm | as above | DATA after 5,700, 34.0 dB, 0 errors in 200,057 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
-| RTL line coverage over the suite | at least 90% | 98.3% (797 of 811) | `make coverage` |
-| RTL branch coverage over the suite | at least 90% | 93.3% (459 of 492) | `make coverage` |
-| formal proofs | every one passes | 8 of 8 tasks | `make formal` |
+| RTL line coverage over the suite | at least 90% | 97.1% (869 of 895) | `make coverage` |
+| RTL branch coverage over the suite | at least 90% | 91.2% (498 of 546) | `make coverage` |
+| formal proofs | every one passes | 7 of 8 tasks, the `hek_ecctl` proof undecided | `make formal` |
 
 The ERLE is measured against the channel's true echo and includes the error of the
 DC loop. Its initial figure is taken over the first 256 filter pairs after the load.
