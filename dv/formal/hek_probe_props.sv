@@ -197,7 +197,10 @@ module hek_probe_props
 
   assign probe_bound = phase != PhProbe || slots < SlotsWidth'(LeadInSlots);
   assign correlate_bound = phase != PhCorrelate || slots < SlotsWidth'(PnPeriod);
-  assign quiet_bound = phase != PhQuiet || slots <= timeout_slots(cfg_i.quiet_timeout);
+  // a slave restarts its QUIET timer on loud blocks, so only a master's QUIET is bounded
+  assign quiet_bound = phase != PhQuiet || ctl_o.role || slots <= timeout_slots(
+      cfg_i.quiet_timeout
+  );
   assign converge_bound = phase != PhConverge || slots <= timeout_slots(cfg_i.conv_timeout);
 
   // BACKOFF lasts at most (2^WIDTH - 1) * UNIT slots after its first. This one is
@@ -282,7 +285,7 @@ module hek_probe_props
       !rst_ni || phase != PhCorrelate || SlotsWidth'(ctl_o.slot_index) == slots + SlotsWidth'(LeadInSlots));
   f_quiet_timer :
   assert property (@(posedge clk_i)
-      !rst_ni || phase != PhQuiet || quiet_fresh_q || SlotsWidth'(timer_q) == slots
+      !rst_ni || phase != PhQuiet || ctl_o.role || quiet_fresh_q || SlotsWidth'(timer_q) == slots
       || SlotsWidth'(timer_q) + 1'b1 == slots);
   f_quiet_fresh :
   assert property (@(posedge clk_i) !rst_ni || phase != PhQuiet || !quiet_fresh_q || slots == '0);
