@@ -371,7 +371,7 @@ The lane proofs assume that no lane gets plus and minus together, which
 ``hek_lanes`` asserts in simulation. The bounds of LOAD, BACKOFF and HOLD are not
 proved yet. LOAD waits on energy results from ``hek_rxfront``, BACKOFF on a
 product of two settings that the proof did not manage within three minutes, and
-HOLD is not in the RTL yet. The simulation forms of both are in
+HOLD reached the RTL too late for a proof in this round. The simulation forms of both are in
 ``hek_probe_props.sv``: BACKOFF lasts at most (2^``WIDTH`` - 1) * ``UNIT`` slots
 after its first (``p_backoff_bound``), and HOLD at most ``PEER_TIMEOUT`` * 1,024
 slots before its first loud block (``p_hold_bound``).
