@@ -101,6 +101,10 @@ Weaknesses
   ``a_read_known`` in ``hek_regs`` twice (read data unknown at 6.27 and 6.41 us).
   The Verilator suite starts from random two-state values and cannot see it. The
   cause was not traced.
+- The simulated property run of ``make formal`` (``startup_master`` on ``c_noecho``)
+  trips the RTL's own ``a_detector_fits`` in ``hek_ffe`` at 4.74 ms under the
+  four-state simulator, so that step fails too. None of the bound property files
+  fired. The cause was not traced.
 - The lane tail proof checks lane 0 of 24. The two lane proofs take about 80 and
   100 seconds, over the one minute aimed at.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
