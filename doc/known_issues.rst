@@ -35,12 +35,24 @@ Features not built yet
      - state
    * - two PHYs on one line
      - HOLD, the slave's QUIET states and ``HEK_PEER`` are in the RTL and the
-       reference model. The single-instance tests run them against the channel's
-       plain far-end source, which stands in for the other block. No test in the
-       suite runs two blocks against each other yet.
-   * - coverage, formal proofs
-     - Not run yet. They join CI once every unit has run at the top level for a
-       landing.
+       reference model, and the link testbench runs two blocks against each other.
+   * - plan cover points
+     - Five cover points of ``dv/cov/hek_cover.sv`` are not hit and are listed in
+       ``dv/cov/exclusions.txt``, so ``make coverage`` passes without them. No test
+       clips the ADC during the probe (``c_cause_clip``, ``c_clip_in_probe``), lets
+       CONVERGE or HOLD time out (``c_cause_timeout``), or writes START and STOP
+       together or one over a pending one at the top level (``c_start_and_stop``,
+       ``c_command_replaced``).
+   * - ``make formal`` fails
+     - The ``hek_ecctl`` proof (at most four tree results per accumulator between
+       restarts) passed on the RTL before the lane command became registered. On
+       the current RTL its induction at depth 12 ends undecided, so the target
+       fails. No counterexample from reset was found with legal slot timing and
+       phase arcs at depth 24, but that bound does not reach a pass.
+   * - proofs not done
+     - The phase bounds of LOAD, BACKOFF and HOLD are not proved. BACKOFF's and
+       HOLD's are checked in simulation. The lane accumulators are checked in
+       simulation only, because their proof did not end within five minutes.
    * - layout and equivalence
      - ``make pnr`` is a stub that fails, and no equivalence check is run. The
        synthesized netlist has not been simulated.
@@ -68,6 +80,16 @@ Weaknesses
 - ``make mutants`` builds one unit testbench per mutant and reruns three
   equivalence proofs, about ten minutes on eight cores and far longer on two. The
   whole CI run took about 15 minutes on eight cores, over its ten-minute aim.
+- Under the four-state simulator, ``reset_apb`` with seed 1 trips the RTL's own
+  ``a_read_known`` in ``hek_regs`` twice (read data unknown at 6.27 and 6.41 us).
+  The Verilator suite starts from random two-state values and cannot see it. The
+  cause was not traced.
+- The simulated property run of ``make formal`` (``startup_master`` on ``c_noecho``)
+  trips the RTL's own ``a_detector_fits`` in ``hek_ffe`` at 4.74 ms under the
+  four-state simulator, so that step fails too. None of the bound property files
+  fired. The cause was not traced.
+- The lane tail proof checks lane 0 of 24. The two lane proofs take about 80 and
+  100 seconds, over the one minute aimed at.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish. The DFE and timing unit testbenches repeat the same checking and random
