@@ -20,11 +20,13 @@ $(COV_BIN): $(RTL_F) $(RTL_SRC) $(TB_SRC) $(TB_INC) $(DPI_OBJ) $(BIND_SRC) dv/fo
 .PHONY: coverage coverage-build coverage-report formal
 coverage-build: $(COV_BIN)
 
-# The report is written even when a test fails, and the target then fails.
+# The report is written even when a test fails, and the target then fails. The link
+# testbench's tests are left out: the coverage build is of the single testbench.
 coverage: $(COV_BIN)
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs && mkdir -p $(COV_DIR)/data
+	@awk '$$1 !~ /$(TB2_TEST_REGEX)/' dv/tests/suite.txt > $(COV_DIR)/suite.txt
 	@COV_BIN=$(abspath $(COV_BIN)) COV_DATA=$(abspath $(COV_DIR)/data) \
-	  dv/scripts/run_suite.sh dv/cov/run_test.sh dv/tests/suite.txt $(COV_DIR)/logs $(JOBS); \
+	  dv/scripts/run_suite.sh dv/cov/run_test.sh $(COV_DIR)/suite.txt $(COV_DIR)/logs $(JOBS); \
 	  suite=$$?; \
 	  $(MAKE) --no-print-directory coverage-report || exit 1; \
 	  exit $$suite
