@@ -2,7 +2,8 @@
 // A Gardner detector on the equalizer input drives a second-order loop once per symbol,
 // and each 2^(14 + KI_SHIFT) of accumulated phase becomes one step in cycle 2 of the
 // second slot after the symbol's own. hek_ffe forms the detector product on one of its
-// multipliers in the cycle that its pair arrives, and the loop updates in the next cycle.
+// multipliers in the cycle that its pair arrives, and the loop spends the next four cycles
+// on the update, so that each cycle holds only a short adder.
 module hek_timing
   import hek_pkg::*;
 (
@@ -25,7 +26,10 @@ module hek_timing
   localparam int unsigned PaccWidth = 32;
   localparam int unsigned GainMax = 15;
   localparam int unsigned ShiftedWidth = DetectorWidth + GainMax;
-  localparam int unsigned SumWidth = PaccWidth + 2;
+  localparam int unsigned TermWidth = PaccWidth + 1;
+  localparam int unsigned LowWidth = 17;
+  localparam int unsigned HighWidth = PaccWidth + 3 - LowWidth;
+  localparam int unsigned CarryWidth = 2;
   localparam int unsigned StepExpBase = 14;
   localparam logic DirLater = 1'b0;
   localparam logic DirEarlier = 1'b1;
@@ -34,7 +38,8 @@ module hek_timing
   typedef logic signed [IntegWidth-1:0] integ_t;
   typedef logic signed [PaccWidth-1:0] pacc_t;
   typedef logic signed [ShiftedWidth-1:0] shifted_t;
-  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [TermWidth-1:0] term_t;
+  typedef logic signed [HighWidth-1:0] high_t;
 
   localparam integ_t IntegMax = integ_t'(2 ** (IntegWidth - 1) - 1);
   localparam integ_t IntegMin = integ_t'(-(2 ** (IntegWidth - 1)));
@@ -72,8 +77,15 @@ module hek_timing
   end
 
   // Loop filter
+  // An update runs in four cycles inside slot m + 1. The first updates integ and registers
+  // the proportional term, the next two add the three terms in a low and a high half,
+  // and the last takes off the step threshold. Between the halves pacc_q holds the new
+  // low bits above the old high bits.
   logic loop_run;
   logic measure_run;
+  logic low_q;
+  logic high_q;
+  logic adjust_q;
   logic loop_fire;
   logic loop_later;
   logic loop_earlier;
@@ -83,14 +95,18 @@ module hek_timing
   integ_t integ_d;
   pacc_t pacc_q;
   pacc_t pacc_d;
-  pacc_t pacc_sum;
   logic [PaccWidth-1:0] step_mask;
   logic [PaccWidth-1:0] pacc_bits;
   pacc_t step_adjust;
   logic signed [IntegWidth:0] integ_full;
   shifted_t shifted;
   logic shifted_over;
-  sum_t pacc_full;
+  logic term_over_q;
+  term_t term_q;
+  logic [LowWidth+CarryWidth-1:0] low_full;
+  logic [CarryWidth-1:0] carry_q;
+  high_t high_sum;
+  pacc_t pacc_sum;
 
   assign loop_run = loop_update && ctl_i.role && run_q;
   assign measure_run = detector_i.measure && !ctl_i.role;
@@ -99,6 +115,7 @@ module hek_timing
   // ones from the step bit up, which is -2^(14 + KI_SHIFT)
   assign step_mask = {PaccWidth{1'b1}} << step_exp;
 
+  // integrator and proportional term
   always_comb begin
     integ_full = (IntegWidth + 1)'(integ_q) + (IntegWidth + 1)'(detector)
         + (IntegWidth + 1)'($signed({1'b0, detector_i.carry}));
@@ -111,23 +128,52 @@ module hek_timing
     end
 
     // A proportional term of 2^32 or more saturates pacc whatever the other two terms
-    // are, so we clip it there and keep the adder at 34 bits.
+    // are, so only its sign and a flag are kept.
     shifted = shifted_t'(detector) <<< gain_q;
     shifted_over = $unsigned(shifted[ShiftedWidth-1:PaccWidth]) !=
         {(ShiftedWidth - PaccWidth) {shifted[ShiftedWidth-1]}};
-    pacc_full = sum_t'(pacc_q) + sum_t'(shifted[SumWidth-1:0]) + sum_t'(integ_d);
-    if (shifted_over) begin
-      pacc_sum = shifted[ShiftedWidth-1] ? PaccMin : PaccMax;
-    end else if (pacc_full > sum_t'(PaccMax)) begin
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (loop_run) begin
+      term_q      <= {shifted[ShiftedWidth-1], shifted[TermWidth-2:0]};
+      term_over_q <= shifted_over;
+    end
+  end
+
+  // low half of the sum
+  assign low_full = (LowWidth + CarryWidth)'(pacc_q[LowWidth-1:0])
+      + (LowWidth + CarryWidth)'(term_q[LowWidth-1:0])
+      + (LowWidth + CarryWidth)'(integ_q[LowWidth-1:0]);
+
+  always_ff @(posedge clk_i) begin
+    if (low_q) begin
+      carry_q <= low_full[LowWidth+:CarryWidth];
+    end
+  end
+
+  // high half and saturation
+  // The low half is below 2^17, so the high half alone shows whether the sum leaves the
+  // 32-bit range.
+  always_comb begin
+    high_sum = high_t'($signed(pacc_q[PaccWidth-1:LowWidth])) +
+        high_t'($signed(term_q[TermWidth-1:LowWidth])) +
+        high_t'($signed(integ_q[IntegWidth-1:LowWidth])) + high_t'($signed({1'b0, carry_q}));
+    if (term_over_q) begin
+      pacc_sum = term_q[TermWidth-1] ? PaccMin : PaccMax;
+    end else if (high_sum > high_t'(PaccMax >>> LowWidth)) begin
       pacc_sum = PaccMax;
-    end else if (pacc_full < sum_t'(PaccMin)) begin
+    end else if (high_sum < high_t'(PaccMin >>> LowWidth)) begin
       pacc_sum = PaccMin;
     end else begin
-      pacc_sum = pacc_t'(pacc_full);
+      pacc_sum = {high_sum[PaccWidth-LowWidth-1:0], pacc_q[LowWidth-1:0]};
     end
+  end
 
-    // pacc >= 2^e has a one from bit e up, and pacc <= -2^e a zero there or equals -2^e
-    pacc_bits = $unsigned(pacc_sum);
+  // threshold
+  // pacc >= 2^e has a one from bit e up, and pacc <= -2^e a zero there or equals -2^e
+  always_comb begin
+    pacc_bits = $unsigned(pacc_q);
     loop_later = !pacc_bits[PaccWidth-1] && (pacc_bits & step_mask) != '0;
     loop_earlier = pacc_bits[PaccWidth-1] && ((~pacc_bits & step_mask) != '0
         || (pacc_bits & ~step_mask) == '0);
@@ -138,8 +184,26 @@ module hek_timing
     end else begin
       step_adjust = '0;
     end
-    pacc_d = pacc_sum + step_adjust;
-    loop_fire = loop_run && (loop_later || loop_earlier);
+    loop_fire = adjust_q && (loop_later || loop_earlier);
+
+    pacc_d = pacc_q + step_adjust;
+    if (low_q) begin
+      pacc_d = {pacc_q[PaccWidth-1:LowWidth], low_full[LowWidth-1:0]};
+    end else if (high_q) begin
+      pacc_d = pacc_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q    <= 1'b0;
+      high_q   <= 1'b0;
+      adjust_q <= 1'b0;
+    end else begin
+      low_q    <= loop_run;
+      high_q   <= low_q;
+      adjust_q <= high_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,7 +217,7 @@ module hek_timing
       if (loop_run || measure_run) begin
         integ_q <= integ_d;
       end
-      if (loop_run) begin
+      if (low_q || high_q || adjust_q) begin
         pacc_q <= pacc_d;
       end
     end
@@ -276,36 +340,51 @@ module hek_timing
     end
   end
 
+  // pacc and the terms at full width, kept from the first cycle of an update
+  logic signed [ShiftedWidth+1:0] partial_exact_q;
+  pacc_t pacc_before_q;
   logic integ_moves_right;
   logic pacc_moves_right;
   logic signed [ShiftedWidth+1:0] pacc_exact;
   pacc_t threshold;
   logic pacc_sum_exact;
 
-  // the clipped sum against the full-width one, and the steps against the plain threshold
-  assign pacc_exact = (ShiftedWidth + 2)'(pacc_q) + (ShiftedWidth + 2)'(shifted)
-      + (ShiftedWidth + 2)'(integ_d);
+  always_ff @(posedge clk_i) begin
+    if (loop_run) begin
+      partial_exact_q <= (ShiftedWidth + 2)'(pacc_q) + (ShiftedWidth + 2)'(shifted)
+          + (ShiftedWidth + 2)'(integ_d);
+      pacc_before_q <= pacc_q;
+    end
+  end
+
+  // the saturated sum against the full-width one, and the steps against the plain threshold
+  assign pacc_exact = partial_exact_q;
   assign pacc_sum_exact = pacc_exact > (ShiftedWidth + 2)'(PaccMax) ? pacc_sum == PaccMax :
       pacc_exact < (ShiftedWidth + 2)'(PaccMin) ? pacc_sum == PaccMin :
       (ShiftedWidth + 2)'(pacc_sum) == pacc_exact;
   assign threshold = $signed(PaccWidth'(1'b1) << step_exp);
   assign integ_moves_right = (detector < 0 || integ_d >= integ_q) &&
       (detector > 0 || integ_d <= integ_q);
-  assign pacc_moves_right = (pacc_exact < (ShiftedWidth + 2)'(pacc_q) || pacc_sum >= pacc_q) &&
-      (pacc_exact > (ShiftedWidth + 2)'(pacc_q) || pacc_sum <= pacc_q);
+  assign pacc_moves_right =
+      (pacc_exact < (ShiftedWidth + 2)'(pacc_before_q) || pacc_sum >= pacc_before_q) &&
+      (pacc_exact > (ShiftedWidth + 2)'(pacc_before_q) || pacc_sum <= pacc_before_q);
 `endif
 
   `HEK_ASSERT(a_update_in_slot,
               loop_run |-> slot_count_q == snapshot_slot_q + 2'd1 && !slot_i.slot_start)
   `HEK_ASSERT(a_integ_saturates, !loop_run || integ_moves_right)
-  `HEK_ASSERT(a_pacc_saturates, !loop_run || pacc_moves_right)
-  `HEK_ASSERT(a_pacc_clip_exact, !loop_run || pacc_sum_exact)
-  `HEK_ASSERT(a_step_later, !loop_run || loop_later == (pacc_sum >= threshold))
-  `HEK_ASSERT(a_step_earlier, !loop_run || loop_earlier == (pacc_sum <= -threshold))
+  `HEK_ASSERT(a_pacc_saturates, !high_q || pacc_moves_right)
+  `HEK_ASSERT(a_pacc_clip_exact, !high_q || pacc_sum_exact)
+  `HEK_ASSERT(a_step_later, !adjust_q || loop_later == (pacc_q >= threshold))
+  `HEK_ASSERT(a_step_earlier, !adjust_q || loop_earlier == (pacc_q <= -threshold))
+  `HEK_ASSERT(a_update_stages, $onehot0({loop_run, low_q, high_q, adjust_q}))
+  // the gains and a new CONVERGE change only at a slot start
+  `HEK_ASSERT(a_update_done_in_slot, low_q || high_q || adjust_q |-> !slot_i.slot_start)
   `HEK_COVER(c_loop_step, pi_step_o && !armed_q)
   `HEK_COVER(c_loop_step_lost, step_cycle && armed_q && loop_armed_q)
   `HEK_COVER(c_integ_saturates, loop_run && (integ_d == IntegMax || integ_d == IntegMin))
-  `HEK_COVER(c_pacc_saturates, loop_run && (pacc_sum == PaccMax || pacc_sum == PaccMin))
+  `HEK_COVER(c_pacc_saturates, high_q && (pacc_sum == PaccMax || pacc_sum == PaccMin))
+  `HEK_COVER(c_term_over, high_q && term_over_q)
   `HEK_COVER(c_manual_replaces, cmd_i.step && armed_q)
 
 endmodule
