@@ -162,15 +162,15 @@ module hek_ffe
   // bits saturate.
   logic [GearAgeWidth-1:0] age_q;
   logic [GearAgeWidth-1:0] lms_age;
-  logic multiply_live;
-  logic update_live;
+  logic [HeadWidth-1:0] head_next;
+  logic multiply_live_q;
+  logic update_live_q;
   logic lms_hold;
 
-  assign lms_age = age_q - GearAgeWidth'(LmsLag);
+  assign lms_age   = age_q - GearAgeWidth'(LmsLag);
   // the errors of the first 1024 symbols leave the taps alone
-  assign lms_hold = age_q < GearAgeWidth'(HoldSymbols + LmsLag);
-  assign multiply_live = age_q >= GearAgeWidth'(head_q);
-  assign update_live = age_q >= GearAgeWidth'(head_q) + GearAgeWidth'(LmsLag);
+  assign lms_hold  = age_q < GearAgeWidth'(HoldSymbols + LmsLag);
+  assign head_next = head_q + HeadWidth'(rotate);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,6 +186,26 @@ module hek_ffe
   end
 
   assign age_o = age_q;
+
+  // sample gates
+  // The gates are age_q >= head_q for the multipliers and age_q >= head_q + 2 for the
+  // LMS, set up a cycle ahead from the next values because the compares sat in front of
+  // the multipliers and the update adders.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      multiply_live_q <= 1'b1;
+      update_live_q   <= 1'b0;
+    end else if (ctl_i.converge_start) begin
+      multiply_live_q <= head_next == '0;
+      update_live_q   <= 1'b0;
+    end else if (pass_end) begin
+      multiply_live_q <= 1'b1;
+      update_live_q   <= age_q >= GearAgeWidth'(LmsLag - 1);
+    end else begin
+      multiply_live_q <= age_q >= GearAgeWidth'(head_next);
+      update_live_q   <= age_q >= GearAgeWidth'(head_next) + GearAgeWidth'(LmsLag);
+    end
+  end
 
   // slicer error signs, err[m-2] drives the pass for z[m]
   // each sign is {nonzero, negative}
@@ -323,8 +343,8 @@ module hek_ffe
       if (start_values_q) begin
         head_word[bank] = main_tap_q == {head_q, bank[0]} ? UnitTap : WordZero;
       end
-      multiply_sample[bank] = history_q[bank][0] & $signed({EqWidth{multiply_live}});
-      update_sample[bank] = history_q[bank][LmsLag] & $signed({EqWidth{update_live}});
+      multiply_sample[bank] = history_q[bank][0] & $signed({EqWidth{multiply_live_q}});
+      update_sample[bank] = history_q[bank][LmsLag] & $signed({EqWidth{update_live_q}});
       // the step is truncated towards zero, so it is taken from the magnitude
       update_step[bank] = (update_sample[bank][EqWidth-1] ? $unsigned(-update_sample[bank]) :
                            $unsigned(update_sample[bank])) >> update_shift_q;
@@ -529,6 +549,9 @@ module hek_ffe
   `HEK_ASSERT(a_pair_order, pair_in |-> phase0_waiting_q)
   `HEK_ASSERT(a_one_pair_deferred, pair_in |-> !deferred_q)
   `HEK_ASSERT(a_detector_live, detector_live_q == (age_q != '0))
+  `HEK_ASSERT(a_multiply_live, multiply_live_q == (age_q >= GearAgeWidth'(head_q)))
+  `HEK_ASSERT(a_update_live,
+              update_live_q == (age_q >= GearAgeWidth'(head_q) + GearAgeWidth'(LmsLag)))
   `HEK_ASSERT(
       a_detector_fits,
       insert |=> product_q[PairWidth-1:DetectorShift+DetectorWidth-1] == '0 || product_q[PairWidth-1:DetectorShift+DetectorWidth-1] == '1)
