@@ -29,6 +29,9 @@ static void set_dfe(struct hek_model *m, int i, int32_t value) {
 void hek_m_eq_start(struct hek_model *m) {
   int main_tap = (int)hek_field(m->ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
   int i;
+  m->main_tap = main_tap;
+  m->phase_sum[0] = 0;
+  m->phase_sum[1] = 0;
   for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
   for (i = 1; i <= HEK_DFE_TAPS; i++) set_dfe(m, i, 0);
   for (i = 0; i < HEK_EQ_RING; i++) {
@@ -40,6 +43,7 @@ void hek_m_eq_start(struct hek_model *m) {
   }
   m->eq_first = m->slot;
   m->eq_last = m->slot - 1;
+  m->dfe_done = m->slot - 1;
   m->eq_active = 1;
   m->mse = HEK_MSE_MAX;
   m->mse_known = 1;
@@ -57,6 +61,17 @@ void hek_m_eq_start(struct hek_model *m) {
   m->agc_block = 0;
   hek_m_timing_start(m);
   if (m->hooks.converge_start) m->hooks.converge_start(m, m->hooks.user);
+}
+
+/* Master mode: at the end of the equalizer's hold, move the unit main tap to
+   the T/2 phase that was stronger over its last 256 pairs. Even taps take
+   phase 1, odd taps phase 0. */
+static void master_main_tap(struct hek_model *m) {
+  int main_tap = m->main_tap;
+  int own = 1 - (main_tap & 1);
+  int i;
+  if (m->phase_sum[1 - own] > m->phase_sum[own]) main_tap = main_tap == 15 ? 14 : main_tap + 1;
+  for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
 }
 
 /* FFE, DFE and slicer for symbol n, when its pair is complete */
@@ -110,6 +125,17 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
     window_end = 1;
   }
 
+  /* phase strength for the master's main tap, which z[n] above did not see yet */
+  if (m->role == 0 && n - m->eq_first >= HEK_EQ_HOLD - HEK_MEASURE_PAIRS &&
+      n - m->eq_first < HEK_EQ_HOLD) {
+    int p;
+    for (p = 0; p < 2; p++) {
+      int32_t r = hek_m_eq_r(m, n, p);
+      m->phase_sum[p] += r < 0 ? -(int64_t)r : r;
+    }
+    if (n - m->eq_first == HEK_EQ_HOLD - 1) master_main_tap(m);
+  }
+
   if (tag == PH_CONVERGE) {
     uint32_t data_thr = hek_field(m->mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT);
     uint32_t hold_exp = hek_field(m->converge, HEK_CONVERGE_HOLD_EXP_MASK, HEK_CONVERGE_HOLD_EXP_SHIFT);
@@ -129,38 +155,55 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   }
 }
 
+/* the FFE and DFE updates driven by err[k] */
+static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) {
+  int sign = hek_sgn(m->err_ring[ring(k)]);
+  long long age = k - m->eq_first;
+  int held = age < HEK_EQ_HOLD;
+  int i;
+  if (dfe_on) m->dfe_done = k;
+  if (ffe_on && !held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
+    int shift = hek_m_gear_shift(m->ffe_gear, age);
+    for (i = 0; i < HEK_FFE_TAPS; i++) {
+      int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
+      int32_t step = (u < 0 ? -u : u) >> shift;
+      /* truncated towards zero, as the specification requires */
+      set_ffe(m, i, (int32_t)hek_sat((int64_t)m->ffe[i] - sign * (u < 0 ? -step : step), 20));
+    }
+  }
+  if (dfe_on && !held && !(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
+    int shift = hek_m_gear_shift(m->dfe_gear, age);
+    int step = shift >= 9 ? 0 : (256 >> shift);
+    for (i = 1; i <= HEK_DFE_TAPS; i++) {
+      set_dfe(m, i, (int32_t)hek_sat((int64_t)m->dfe[i] + sign * eq_d(m, k - i) * step, 16));
+    }
+  }
+}
+
 /* Slot start: the update driven by err[s - 3] lands, so z[s] and q[s] use
-   every update up to s - 3 and none later, and d[s - 2] is delivered. */
+   every update up to s - 3 and none later, and d[s - 2] is delivered. Once
+   the phase has left CONVERGE and DATA, with N their last pair, the FFE stops
+   after err[N - 2] and the DFE after err[N - 1]. */
 void hek_m_eq_slot(struct hek_model *m) {
   long long s = m->slot;
   long long k = s - 3;
   long long n = s - 2;
 
   if (m->eq_active && k >= m->eq_first && k <= m->eq_last) {
-    int sign = hek_sgn(m->err_ring[ring(k)]);
-    long long age = k - m->eq_first;
-    int held = m->role == 1 && age < HEK_EQ_HOLD;
-    int i;
-    if (!held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
-      int shift = hek_m_gear_shift(m->ffe_gear, age);
-      for (i = 0; i < HEK_FFE_TAPS; i++) {
-        int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
-        int32_t step = (u < 0 ? -u : u) >> shift;
-        /* truncated towards zero, as the specification requires */
-        set_ffe(m, i, (int32_t)hek_sat((int64_t)m->ffe[i] - sign * (u < 0 ? -step : step), 20));
-      }
-    }
-    if (!held && !(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
-      int shift = hek_m_gear_shift(m->dfe_gear, age);
-      int step = shift >= 9 ? 0 : (256 >> shift);
-      for (i = 1; i <= HEK_DFE_TAPS; i++) {
-        set_dfe(m, i, (int32_t)hek_sat((int64_t)m->dfe[i] + sign * eq_d(m, k - i) * step, 16));
-      }
-    }
+    int left = !hek_m_eq_phase(m->phase);
+    eq_update(m, k, !left || k <= m->eq_last - 2,
+              (!left || k <= m->eq_last - 1) && k > m->dfe_done);
   }
 
   if (m->eq_active && n >= m->eq_first && n <= m->eq_last && m->data_ring[ring(n)] &&
       m->phase == PH_DATA) {
     hek_m_push(m, HEK_S_DECISION, n, 0, m->d_ring[ring(n)], 0);
   }
+}
+
+/* The phase left CONVERGE or DATA between slot starts, which only happens when
+   the strobes have stopped, so the DFE update of err[N - 1] lands at once. */
+void hek_m_eq_leave(struct hek_model *m) {
+  long long k = m->eq_last - 1;
+  if (m->eq_active && k >= m->eq_first && k > m->dfe_done) eq_update(m, k, 0, 1);
 }

@@ -8,8 +8,9 @@
 #include "../hek_model.h"
 #include "../hek_twin.h"
 
-#define MAX_SLOTS (1 << 17)
+#define MAX_SLOTS (1 << 18)
 #define TAPS 192
+#define PEER_ADDR 0x68u
 
 static int failures;
 static int checks;
@@ -36,6 +37,9 @@ static double echo[TAPS];
 static double offset;
 static double noise;
 static int far_on;
+#define FAR_WINDOWS 4
+static long long far_window[FAR_WINDOWS][2];
+static int far_windows;
 static double far_amplitude;
 static int far_symbol;
 static int far_previous;
@@ -55,6 +59,7 @@ static long long tx_requests;
 static long long steps;
 static long long step_slot;
 static long long events[8];
+static long long strobe_err_slot;
 static long long decisions;
 
 /* queued FFE, EQIN and slicer items for the equalizer check */
@@ -77,6 +82,12 @@ static int keep_eq;
 #define STEP_KEEP 16384
 static int eq_r[MAX_SLOTS][2];
 static int eq_seen[MAX_SLOTS];
+static int z_of[MAX_SLOTS];
+static int d_of[MAX_SLOTS];
+static int err_of[MAX_SLOTS];
+static int y_of[MAX_SLOTS][2];
+static int res_of[MAX_SLOTS][2];
+static int est_of[MAX_SLOTS][2];
 static long long step_at[STEP_KEEP];
 static int step_dir[STEP_KEEP];
 static long long step_count;
@@ -96,16 +107,35 @@ static int x_of(long long slot) {
 
 static double true_echo;
 
+/* the far end sends in pairs [first, last) of its windows, or always without one */
+static void far_window_add(long long first, long long last) {
+  if (far_windows < FAR_WINDOWS) {
+    far_window[far_windows][0] = first;
+    far_window[far_windows][1] = last;
+    far_windows++;
+  }
+}
+
+static int far_mode(long long n) {
+  int w;
+  if (far_windows == 0) return far_on;
+  for (w = 0; w < far_windows; w++) {
+    if (n >= far_window[w][0] && n < far_window[w][1]) return far_on;
+  }
+  return 0;
+}
+
 static int sample_value(long long n, int p) {
   double value = offset;
+  int far = far_mode(n);
   int j;
   true_echo = 0.0;
   for (j = 0; j < TAPS / 2; j++) true_echo += echo[2 * j + p] * x_of(n - 1 - latency - j);
   value += true_echo;
   if (noise > 0.0) value += noise * (2.0 * uniform() - 1.0);
-  if (far_on == 1) value += far_amplitude * (double)((int)(uniform() * 3.0) - 1);
+  if (far == 1) value += far_amplitude * (double)((int)(uniform() * 3.0) - 1);
   /* a skewed pulse, alpha on the new symbol at phase 0, biases the Gardner detector */
-  if (far_on == 3) {
+  if (far == 3) {
     if (p == 0) {
       far_previous = far_symbol;
       far_symbol = (int)(uniform() * 3.0) - 1;
@@ -114,7 +144,7 @@ static int sample_value(long long n, int p) {
       value += far_amplitude * far_symbol;
     }
   }
-  if (far_on == 2) {
+  if (far == 2) {
     if (p == 0) {
       far_previous = far_symbol;
       far_symbol = (int)(uniform() * 3.0) - 1;
@@ -159,12 +189,18 @@ static void drain(void) {
   }
   while (hek_model_pop(HEK_S_EVENT, &index, &a, &b, &c)) {
     if (a >= 0 && a < 8) events[a]++;
+    /* the violating strobe closes its slot, so this is the next slot */
+    if (a == 6) strobe_err_slot = last_slot;
   }
   while (hek_model_pop(HEK_S_DECISION, &index, &a, &b, &c)) {
     if (got_count < MAX_SLOTS) got[got_count++] = (int)b;
     decisions++;
   }
   while (hek_model_pop(HEK_S_RESID, &index, &a, &b, &c)) {
+    if (index >= 0 && index < MAX_SLOTS && (a == 0 || a == 1)) {
+      res_of[index][a] = (int)b;
+      est_of[index][a] = (int)c;
+    }
     if (keep_eq && eqin_count < KEEP) resid_value[eqin_count] = b;
   }
   while (hek_model_pop(HEK_S_EQIN, &index, &a, &b, &c)) {
@@ -180,6 +216,7 @@ static void drain(void) {
     }
   }
   while (hek_model_pop(HEK_S_FFE, &index, &a, &b, &c)) {
+    if (index >= 0 && index < MAX_SLOTS) z_of[index] = (int)b;
     if (keep_eq && ffe_count < KEEP) {
       ffe_index[ffe_count] = index;
       ffe_value[ffe_count] = b;
@@ -187,6 +224,10 @@ static void drain(void) {
     }
   }
   while (hek_model_pop(HEK_S_SLICER, &index, &a, &b, &c)) {
+    if (index >= 0 && index < MAX_SLOTS) {
+      d_of[index] = (int)b;
+      err_of[index] = (int)c;
+    }
     if (keep_eq && slicer_count < KEEP) {
       slicer_q[slicer_count] = a;
       slicer_d[slicer_count] = b;
@@ -203,6 +244,7 @@ static void run_cycle(void) {
     int p = (int)(strobes & 1);
     long long n = strobes >> 1;
     data = sample_value(n, p);
+    if (n < MAX_SLOTS) y_of[n][p] = data;
     strobes++;
     if (p == 0) {
       next_strobe = cycle + 5 + next_pair_delta;
@@ -252,6 +294,7 @@ static void start_over(void) {
   offset = 0.0;
   noise = 0.0;
   far_on = 0;
+  far_windows = 0;
   far_amplitude = 300.0;
   pcs_symbol = 1;
   last_slot = -1;
@@ -269,6 +312,12 @@ static void start_over(void) {
   memset(echo, 0, sizeof(echo));
   memset(eq_r, 0, sizeof(eq_r));
   memset(eq_seen, 0, sizeof(eq_seen));
+  memset(z_of, 0, sizeof(z_of));
+  memset(d_of, 0, sizeof(d_of));
+  memset(err_of, 0, sizeof(err_of));
+  memset(y_of, 0, sizeof(y_of));
+  memset(res_of, 0, sizeof(res_of));
+  memset(est_of, 0, sizeof(est_of));
   step_count = 0;
   far_alpha = 0.5;
   rng_state = 0x9E3779B97F4A7C15ull;
@@ -282,6 +331,29 @@ static void run_until_phase(int phase, long long limit) {
   while (hek_model_phase() != phase && limit-- > 0) run_cycle();
 }
 
+/* A slave probes only after a master's probe and silence, so the far end
+   stands in for one: a quiet block, 512 loud blocks, then nothing. */
+static void stand_in_probe(void) {
+  long long q0;
+  run_until_phase(1, 1000);
+  q0 = phase_start[1];
+  far_on = 1;
+  far_windows = 0;
+  far_window_add(q0 + 128, q0 + 128 + 512 * 64);
+  run_until_phase(2, 40000 * 12);
+  CHECK(hek_model_phase() == 2, "slave: no PROBE after the stand-in probe");
+  far_on = 0;
+  far_windows = 0;
+}
+
+/* These tests pass the residual check with the far end on and RESID_THR at its
+   top, which HOLD also uses for its loud blocks, so a master gets the reset
+   value back once in HOLD. */
+static void hold_threshold(void) {
+  run_until_phase(9, 400000);
+  write_reg(HEK_RESID, 0x00700040u);
+}
+
 /* register map after reset */
 static void test_reset_values(void) {
   static const struct {
@@ -293,7 +365,7 @@ static void test_reset_values(void) {
       {0x24, 0x007A0040u}, {0x28, 16},          {0x2C, 0x00400A30u}, {0x30, 0x40001000u},
       {0x34, 0x4004ACE1u}, {0x38, 0x000DCCABu}, {0x3C, 0x0006C4A2u}, {0x40, 0x0006C4A2u},
       {0x44, 0x00000D03u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x58, 0x7FFFu},
-      {0x5C, 0},           {0x64, 14},
+      {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204224u},
   };
   size_t i;
   unsigned mask;
@@ -312,8 +384,8 @@ static void test_reset_values(void) {
         "STATUS after reset 0x%08x mask 0x%08x", value, mask);
   value = read_reg(0x60, &mask, &ok);
   CHECK(ok && (mask & 0x80000000u) && !(value & 0x80000000u), "COEF_DATA VALID after reset");
-  value = read_reg(0x68, &mask, &ok);
-  CHECK(!ok, "read of 0x68 must fail");
+  value = read_reg(0x6C, &mask, &ok);
+  CHECK(!ok, "read of 0x6C must fail");
   value = read_reg(0xFC, &mask, &ok);
   CHECK(!ok, "read of 0xFC must fail");
 
@@ -324,6 +396,9 @@ static void test_reset_values(void) {
   write_reg(HEK_STEP, 3);
   value = read_reg(HEK_STEP, &mask, &ok);
   CHECK(ok && value == 0, "STEP reads 0x%08x", value);
+  write_reg(PEER_ADDR, 0xFFFFFFFFu);
+  value = read_reg(PEER_ADDR, &mask, &ok);
+  CHECK(ok && value == 0x00FFF3FFu, "PEER after all ones 0x%08x", value);
 }
 
 /* an independent PN15 generator, Fibonacci form of x^15 + x^14 + 1 */
@@ -445,11 +520,11 @@ static void test_startup(int conv_latency) {
         "TDR 0x%08x, expected lag %d amplitude %d", tdr, lag, best);
   CHECK(events[4] == 1, "TDR_DONE events %lld", events[4]);
 
-  /* residual check passes on a clean line and CONVERGE follows */
-  run_until_phase(5, 3000 * 12);
-  CHECK(hek_model_phase() == 5, "no CONVERGE, phase %d", hek_model_phase());
-  CHECK(phase_start[5] - p0 == conv_latency + 32891 + 1024 + 1025,
-        "CONVERGE at attempt slot %lld", phase_start[5] - p0);
+  /* residual check passes on a clean line and the master waits in HOLD */
+  run_until_phase(9, 3000 * 12);
+  CHECK(hek_model_phase() == 9, "no HOLD, phase %d", hek_model_phase());
+  CHECK(phase_start[9] - p0 == conv_latency + 32891 + 1024 + 1025,
+        "HOLD at attempt slot %lld", phase_start[9] - p0);
 }
 
 /* update cycles per slot length, and the head index */
@@ -581,8 +656,16 @@ static void test_backoff(void) {
   run_until_phase(1, 2000 * 12);
   CHECK(last_slot - fail_slot == length, "BACKOFF lasted %lld slots, LFSR gives %lld",
         last_slot - fail_slot, length);
+  /* UNIT is read in every slot: a write in the first BACKOFF slot sets the length */
   run_until_phase(7, 20000 * 10);
+  fail_slot = last_slot;
+  b = 0xACE1u;
+  for (s = 1; s < fail_slot; s++) b = lfsr_reference(b);
+  write_reg(HEK_BACKOFF, 0x0104ACE1u);
   run_until_phase(1, 2000 * 12);
+  CHECK(last_slot - fail_slot == (long long)(b & 15u) + 1,
+        "BACKOFF with UNIT 1 written in it lasted %lld slots, LFSR gives %lld",
+        last_slot - fail_slot, (long long)(b & 15u) + 1);
   run_until_phase(8, 20000 * 10);
   CHECK(hek_model_phase() == 8 && events[2] == 3 && events[3] == 1,
         "phase %d after the retries, %lld failed attempts", hek_model_phase(), events[2]);
@@ -600,11 +683,13 @@ static void test_equalizer_start(void) {
   write_reg(HEK_RESID, 0x0070FFFFu);
   write_reg(HEK_CTRL, 0x00002100u); /* main tap 2: this far end peaks on phase 1 */
   write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(PEER_ADDR, 0x00204001u);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   run_until_phase(4, 4000000);
   far_on = 1;
   far_amplitude = 100.0;
   keep_eq = 1;
+  hold_threshold();
   run_until_phase(5, 400000);
   run(10 * 10);
   CHECK(eqin_count >= 20 && ffe_count >= 6 && slicer_count >= 6, "eq streams %d %d %d",
@@ -720,11 +805,13 @@ static void test_link(void) {
   write_reg(HEK_QUIET, 0x40010010u);
   write_reg(HEK_CTRL, 0x00002100u); /* main tap 2: this far end peaks on phase 1 */
   write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(PEER_ADDR, 0x00204002u);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
-  run_until_phase(5, 4000000);
-  converge = last_slot;
+  run_until_phase(9, 4000000);
   far_on = 2;
   far_amplitude = 128.0;
+  run_until_phase(5, 4000);
+  converge = last_slot;
   hek_twin_measure_start();
   run_until_phase(6, 60000 * 10);
   data = last_slot;
@@ -905,7 +992,7 @@ static void test_timing_loop(int role) {
   long long earlier = 0;
   long long later = 0;
   int held_ok;
-  int moved;
+  const int hold = 1024;
 
   start_over();
   offset = 1.0;
@@ -916,27 +1003,26 @@ static void test_timing_loop(int role) {
   write_reg(HEK_TIMING, plan[0].timing);
   write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
   write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(PEER_ADDR, 0x00204001u);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  if (role == 1) stand_in_probe();
   run_until_phase(4, 4000000);
   far_on = 3;
   far_amplitude = 100.0;
   far_alpha = plan[0].alpha;
+  if (role == 0) hold_threshold();
   run_until_phase(5, 400000);
   CHECK(hek_model_phase() == 5, "role %d: no CONVERGE", role);
   mc = phase_start[5];
 
-  /* hold: the update driven by err[mc + 1023] lands at slot mc + 1026 */
-  run_to_slot(mc + 20);
-  moved = !taps_at_start(2);
-  CHECK(moved == !role, "role %d: equalizer %s by the 20th symbol", role,
-        moved ? "moved" : "held");
-  run_to_slot(mc + 1026);
+  /* Both modes skip the updates driven by err[k] for k - m_c < 1024. The update
+     driven by err[k] lands at slot k + 3. This far end peaks on phase 1, so
+     the master keeps main tap 2. */
+  run_to_slot(mc + hold + 2);
   held_ok = taps_at_start(2);
-  run_to_slot(mc + 1027);
-  if (role == 1) {
-    CHECK(held_ok, "slave: equalizer moved before err[m_c + 1024]");
-    CHECK(!taps_at_start(2), "slave: equalizer did not move on err[m_c + 1024]");
-  }
+  run_to_slot(mc + hold + 3);
+  CHECK(held_ok, "role %d: equalizer moved before err[m_c + %d]", role, hold);
+  CHECK(!taps_at_start(2), "role %d: equalizer did not move on err[m_c + %d]", role, hold);
 
   drive_plan(role, mc, plan, plans, manual, last);
   CHECK(hek_model_phase() == 5 || hek_model_phase() == 6, "role %d: left the equalizer phases",
@@ -954,6 +1040,7 @@ static void test_timing_loop(int role) {
   /* a retrain clears integ and pacc at the next first CONVERGE slot */
   far_on = 0;
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  stand_in_probe();
   run_until_phase(4, 4000000);
   far_on = 3;
   far_alpha = retrain[0].alpha;
@@ -968,6 +1055,514 @@ static void test_timing_loop(int role) {
   our_loop(role, mc, retrain, 1, 400, &integ_hits, &pacc_hits);
   compare_steps(role, mc, -1, 400, &earlier, &later);
   CHECK(earlier + later > 0, "slave: no loop step after retrain");
+}
+
+/* a master on a clean line, up to its first HOLD slot, which is returned */
+static long long master_to_hold(unsigned peer, unsigned retries, long long *first_filter) {
+  long long p0;
+  long long h0;
+  start_over();
+  offset = 1.0;
+  echo[0] = 200.0;
+  echo[5] = -90.0;
+  far_amplitude = 128.0;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(PEER_ADDR, peer);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (retries << 4));
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  /* filter from L + 32891, 2^10 settling slots, 16 residual blocks, then n + 2 */
+  *first_filter = p0 + 1 + 32891;
+  h0 = *first_filter + 1024 + 16 * 64 + 1;
+  return h0;
+}
+
+static int taps_equal(const int *before) {
+  int k;
+  for (k = 0; k < TAPS; k++) {
+    if (hek_model_tap(k) != before[k]) return 0;
+  }
+  return 1;
+}
+
+/* HOLD: silent TX, frozen EC, held DC, loud blocks counted from the first HOLD slot */
+static void test_hold(void) {
+  long long h0;
+  long long first;
+  long long mc;
+  long long s;
+  int before[TAPS];
+  int dc;
+  long long requests;
+  int bad = 0;
+  int k;
+  int slot;
+
+  /* The far end from the first HOLD slot, one loud block is enough. The noise
+     makes the last LOAD residual, which the first HOLD slot would step on,
+     nonzero. */
+  h0 = master_to_hold(0x00201001u, 1, &first);
+  noise = 4.0;
+  far_on = 2;
+  far_window_add(h0, MAX_SLOTS);
+  run_until_phase(9, 4000000);
+  CHECK(phase_start[9] == h0, "HOLD at slot %lld, expected %lld", phase_start[9], h0);
+  for (k = 0; k < TAPS; k++) before[k] = hek_model_tap(k);
+  dc = hek_model_dc();
+  requests = tx_requests;
+  run_until_phase(5, 100 * 12);
+  mc = phase_start[5];
+  CHECK(mc == h0 + 65, "CONVERGE %lld slots after HOLD, one block gives 65", mc - h0);
+  for (s = h0; s < mc; s++) {
+    if (dac[s] != 0 || slot_phase[s] != 9) bad++;
+  }
+  CHECK(bad == 0, "%d HOLD slots with a symbol or another phase", bad);
+  CHECK(tx_requests == requests, "%lld TX requests in HOLD", tx_requests - requests);
+  CHECK(hek_model_dc() == dc, "DC moved in HOLD: %d to %d", dc, hek_model_dc());
+  CHECK(taps_equal(before), "EC taps changed in HOLD");
+
+  /* The first CONVERGE slot updates with a HOLD residual, and PN symbols are
+     still in the lag span, so a real step there would show. */
+  run_to_slot(mc + 1);
+  CHECK(taps_equal(before), "EC taps changed in the first CONVERGE slot");
+
+  /* Slot mc + 1 steps on words (h, h + 1) with h = 2 * (mc - first) mod 8, and
+     only lags j >= 64 still see a nonzero symbol (PN from before HOLD). */
+  slot = (int)((2 * (mc - first)) % 8);
+  run_to_slot(mc + 2);
+  bad = 0;
+  for (k = 0; k < TAPS; k++) {
+    int w = k % 8;
+    int allowed = (w == slot || w == (slot + 1) % 8) && k / 2 >= 64;
+    if (hek_model_tap(k) != before[k] && !allowed) bad++;
+  }
+  CHECK(bad == 0, "%d EC taps changed off the head words of slot m_c + 1", bad);
+  CHECK(!taps_equal(before), "no EC tap changed in slot m_c + 1");
+
+  /* the timeout does not fire once a loud block has come (block 14, decided at h0 + 961) */
+  h0 = master_to_hold(0x00201002u, 1, &first);
+  far_on = 2;
+  far_window_add(h0 + 14 * 64, MAX_SLOTS);
+  run_until_phase(5, 4000000);
+  CHECK(phase_start[5] == h0 + 1025, "CONVERGE %lld slots after HOLD, expected 1025",
+        phase_start[5] - h0);
+  CHECK(slot_phase[h0 + 1024] == 9, "phase %d at h0 + 1024", slot_phase[h0 + 1024]);
+
+  /* no loud block before PEER_TIMEOUT * 1024 slots, the timeout written in HOLD */
+  h0 = master_to_hold(0x00204002u, 1, &first);
+  far_on = 2;
+  far_window_add(h0 + 15 * 64, MAX_SLOTS);
+  run_until_phase(9, 4000000);
+  run(100);
+  write_reg(PEER_ADDR, 0x00201002u);
+  run_until_phase(7, 20000 * 12);
+  CHECK(phase_start[7] == h0 + 1024, "BACKOFF %lld slots after HOLD, expected 1024",
+        phase_start[7] - h0);
+  CHECK(hek_model_cause() == 4 && events[2] == 1 && hek_model_retries_left() == 1,
+        "HOLD timeout: cause %d, %lld failed attempts, %d retries left", hek_model_cause(),
+        events[2], hek_model_retries_left());
+
+  /* HOLD's loud blocks are above RESID_THR, not QUIET_THR, and its timeout
+     backs off even with no retry left */
+  h0 = master_to_hold(0x00201002u, 0, &first);
+  far_on = 2;
+  far_window_add(h0, MAX_SLOTS);
+  run_until_phase(9, 4000000);
+  write_reg(HEK_RESID, 0x007AFFFFu);
+  run_until_phase(7, 20000 * 12);
+  CHECK(phase_start[7] == h0 + 1024 && hek_model_cause() == 4 && hek_model_retries_left() == 0,
+        "HOLD under RESID_THR: BACKOFF %lld slots after HOLD, cause %d, %d retries left",
+        phase_start[7] - h0, hek_model_cause(), hek_model_retries_left());
+
+  /* a quiet block after the count started: blocks 2 and 3 loud, block 4 quiet */
+  h0 = master_to_hold(0x00204005u, 1, &first);
+  far_on = 2;
+  far_window_add(h0 + 128, h0 + 256);
+  run_until_phase(7, 4000000);
+  CHECK(phase_start[7] == h0 + 321, "BACKOFF %lld slots after HOLD, expected 321",
+        phase_start[7] - h0);
+  CHECK(hek_model_cause() == 4 && hek_model_retries_left() == 0,
+        "quiet block in HOLD: cause %d, %d retries left", hek_model_cause(),
+        hek_model_retries_left());
+
+  /* a spacing violation in HOLD fails the attempt at the next slot start */
+  h0 = master_to_hold(0x00204005u, 1, &first);
+  run_until_phase(9, 4000000);
+  run(200);
+  next_pair_delta = 3;
+  s = last_slot;
+  run_to_slot(s + 2);
+  CHECK(events[6] == 1 && phase_start[7] == strobe_err_slot && phase_start[7] > s &&
+            hek_model_cause() == 6 && events[2] == 1,
+        "spacing in HOLD: BACKOFF at slot %lld, STROBE_ERR before slot %lld, cause %d",
+        phase_start[7], strobe_err_slot, hek_model_cause());
+}
+
+/* a slave in QUIET; returns its first QUIET slot with the far end off */
+static long long slave_to_quiet(unsigned peer, unsigned timeout) {
+  start_over();
+  offset = 1.0;
+  far_amplitude = 300.0;
+  run(50);
+  write_reg(HEK_CTRL, 0x00003101u);
+  /* a threshold well above the DC loop's settling after a loud run */
+  write_reg(HEK_QUIET, (timeout << 24) | 0x00011000u);
+  write_reg(PEER_ADDR, peer);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(1, 100);
+  far_on = 1;
+  return phase_start[1];
+}
+
+static void expect_probe(const char *name, long long q0, long long blocks) {
+  run_until_phase(2, 80000 * 12);
+  CHECK(hek_model_phase() == 2 && phase_start[2] == q0 + 64 * blocks + 1 && events[2] == 0,
+        "slave %s: PROBE %lld slots after QUIET, expected %lld, %lld failed attempts", name,
+        phase_start[2] - q0, 64 * blocks + 1, events[2]);
+}
+
+/* the slave's four QUIET states, with blocks counted from the first QUIET slot */
+static void test_slave_quiet(void) {
+  long long q0;
+
+  /* one quiet block, 512 loud (2 to 513), two quiet */
+  q0 = slave_to_quiet(0x00024224u, 255);
+  far_window_add(q0 + 128, q0 + 64 * 514);
+  expect_probe("plain", q0, 516);
+
+  /* SLAVE_QUIET 0 acts as 1 */
+  q0 = slave_to_quiet(0x00004224u, 255);
+  far_window_add(q0 + 128, q0 + 64 * 514);
+  expect_probe("SLAVE_QUIET 0", q0, 515);
+
+  /* 511 loud blocks do not arm, a later run of 512 does */
+  q0 = slave_to_quiet(0x00024224u, 255);
+  far_window_add(q0 + 128, q0 + 64 * 513);
+  far_window_add(q0 + 64 * 520, q0 + 64 * 1032);
+  expect_probe("511 then 512", q0, 1034);
+
+  /* loud at entry: 600 loud blocks count for nothing until a quiet one */
+  q0 = slave_to_quiet(0x00024224u, 255);
+  far_window_add(q0, q0 + 64 * 600);
+  far_window_add(q0 + 64 * 610, q0 + 64 * 1122);
+  expect_probe("loud at entry", q0, 1124);
+
+  /* armed, one quiet block, then loud: a new run of 512 is needed */
+  q0 = slave_to_quiet(0x00024224u, 255);
+  far_window_add(q0 + 128, q0 + 64 * 514);
+  far_window_add(q0 + 64 * 515, q0 + 64 * 1027);
+  expect_probe("armed then loud", q0, 1029);
+
+  /* armed, loud blocks before any quiet one keep it armed */
+  q0 = slave_to_quiet(0x00024224u, 255);
+  far_window_add(q0 + 128, q0 + 64 * 517);
+  expect_probe("armed and still loud", q0, 519);
+
+  /* no timeout in SEEK_LOUD: 700 blocks of silence, then a run of 512 */
+  q0 = slave_to_quiet(0x00024224u, 40);
+  far_window_add(q0 + 64 * 700, q0 + 64 * 1212);
+  expect_probe("long wait", q0, 1214);
+
+  /* the timer restarts on entering RUN (block 2, decided at q0 + 193), and a
+     slave backs off for one slot */
+  q0 = slave_to_quiet(0x00024224u, 1);
+  far_window_add(q0 + 128, MAX_SLOTS);
+  run_until_phase(7, 3000 * 12);
+  CHECK(phase_start[7] == q0 + 193 + 1024 && hek_model_cause() == 1,
+        "slave timeout in RUN: BACKOFF %lld slots after QUIET, cause %d", phase_start[7] - q0,
+        hek_model_cause());
+  run_until_phase(1, 100);
+  CHECK(phase_start[1] == q0 + 193 + 1025, "slave BACKOFF lasted %lld slots",
+        phase_start[1] - phase_start[7]);
+
+  /* the timeout runs in SEEK_QUIET */
+  q0 = slave_to_quiet(0x00024224u, 1);
+  far_window_add(q0, MAX_SLOTS);
+  run_until_phase(7, 3000 * 12);
+  CHECK(phase_start[7] == q0 + 1024 && hek_model_cause() == 1,
+        "slave timeout in SEEK_QUIET: BACKOFF %lld slots after QUIET, cause %d",
+        phase_start[7] - q0, hek_model_cause());
+
+  /* the master's QUIET_BLOCKS of 0 acts as 1: a loud first block does not pass */
+  start_over();
+  run(50);
+  write_reg(HEK_QUIET, 0x40001000u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(1, 100);
+  q0 = phase_start[1];
+  far_on = 1;
+  far_window_add(q0, q0 + 64);
+  expect_probe("(master, QUIET_BLOCKS 0)", q0, 2);
+}
+
+/* r[m - i div 2][1 - i mod 2], the input of FFE tap i, zero before m_c */
+static int tap_input(long long mc, long long m, int i) {
+  long long n = m - i / 2;
+  return n < mc ? 0 : eq_r[n][1 - (i & 1)];
+}
+
+/* master mode: the unit main tap moves to the phase that was stronger over the
+   last 256 pairs of the equalizer's hold */
+static void test_main_tap(int main_tap, int role) {
+  long long mc;
+  long long a[2] = {0, 0};
+  long long n;
+  long long m;
+  int moved = main_tap;
+  int own = 1 - (main_tap & 1);
+  int missing = 0;
+  int bad = 0;
+
+  start_over();
+  offset = 1.0;
+  echo[0] = 100.0;
+  far_amplitude = 100.0;
+  run(40);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_RESID, 0x0070FFFFu);
+  write_reg(HEK_CTRL, ((unsigned)main_tap << 12) | 0x100u | (unsigned)role);
+  write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(PEER_ADDR, 0x00204001u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  if (role == 1) stand_in_probe();
+  run_until_phase(role == 1 ? 4 : 9, 4000000);
+  if (role == 0) write_reg(HEK_RESID, 0x00700040u);
+  /* phase 0 carries half of two symbols, phase 1 a whole one */
+  far_on = 2;
+  run_until_phase(5, 4000000);
+  mc = phase_start[5];
+  run_to_slot(mc + 1026);
+
+  for (n = mc + 768; n < mc + 1024; n++) {
+    if (eq_seen[n] != 3) missing++;
+    a[0] += abs(eq_r[n][0]);
+    a[1] += abs(eq_r[n][1]);
+  }
+  CHECK(missing == 0, "%d of pairs m_c + 768..1023 without both inputs", missing);
+  if (role == 0 && a[1 - own] > a[own]) moved = main_tap == 15 ? 14 : main_tap + 1;
+  printf("main tap %d, role %d: A_0 %lld, A_1 %lld, tap %d from m_c + 1024\n", main_tap, role,
+         a[0], a[1], moved);
+  CHECK(a[1] > a[0], "main tap %d: the far end is not stronger on phase 1", main_tap);
+
+  for (m = mc; m < mc + 1024; m++) {
+    if (z_of[m] != tap_input(mc, m, main_tap)) bad++;
+  }
+  CHECK(bad == 0, "main tap %d, role %d: %d of z[m_c..m_c + 1023] not on tap %d", main_tap, role,
+        bad, main_tap);
+  bad = 0;
+  for (m = mc + 1024; m <= mc + 1025; m++) {
+    if (z_of[m] != tap_input(mc, m, moved)) bad++;
+  }
+  CHECK(bad == 0, "main tap %d, role %d: z[m_c + 1024..1025] not on tap %d", main_tap, role,
+        moved);
+
+  /* both modes hold the updates driven by err[k] for k - m_c < 1024 */
+  CHECK(taps_at_start(moved), "main tap %d, role %d: taps at m_c + 1026 are not a unit tap %d",
+        main_tap, role, moved);
+  run_to_slot(mc + 1027);
+  CHECK(!taps_at_start(moved), "main tap %d, role %d: no update from err[m_c + 1024]", main_tap,
+        role);
+}
+
+/* equalizer words at a slot start */
+struct eq_words {
+  long long slot;
+  int ffe[16];
+  int dfe[48];
+};
+
+static void take_words(struct eq_words *w) {
+  int i;
+  w->slot = last_slot;
+  for (i = 0; i < 16; i++) w->ffe[i] = hek_model_ffe_tap(i);
+  for (i = 0; i < 48; i++) w->dfe[i] = hek_model_dfe_tap(i);
+}
+
+static int sign_of(long long value) { return value > 0 ? 1 : (value < 0 ? -1 : 0); }
+
+/* shift of the gear for age m - m_c, from the three {DUR, SHIFT} bytes */
+static int gear_of(unsigned gears, long long age) {
+  long long end0 = 1LL << ((gears >> 4) & 15u);
+  long long end1 = end0 + (1LL << ((gears >> 12) & 15u));
+  if (age < end0) return (int)(gears & 15u);
+  if (age < end1) return (int)((gears >> 8) & 15u);
+  return (int)((gears >> 16) & 15u);
+}
+
+/* the FFE update driven by err[k], default gears */
+static void ffe_step(int *f, long long mc, long long k) {
+  int shift = gear_of(0x0006C4A2u, k - mc);
+  int i;
+  for (i = 0; i < 16; i++) {
+    long long u = tap_input(mc, k, i);
+    long long step = (u < 0 ? -u : u) >> shift;
+    f[i] = (int)clamp_signed(f[i] - sign_of(err_of[k]) * sign_of(u) * step, 20, &(long long){0});
+  }
+}
+
+/* the DFE update driven by err[k]; dfe[i] is b[i + 1] */
+static void dfe_step(int *b, long long mc, long long k) {
+  int shift = gear_of(0x0006C4A2u, k - mc);
+  int i;
+  for (i = 1; i <= 48; i++) {
+    int d = k - i >= mc ? d_of[k - i] : 0;
+    b[i - 1] = (int)clamp_signed(b[i - 1] + sign_of(err_of[k]) * d * (256 >> shift), 16,
+                                 &(long long){0});
+  }
+}
+
+static int words_match(const int *a, const int *b, int count) {
+  return memcmp(a, b, sizeof(int) * (size_t)count) == 0;
+}
+
+/* a master in CONVERGE with the far end on, returning m_c */
+static long long master_converging(void) {
+  start_over();
+  offset = 1.0;
+  echo[0] = 100.0;
+  noise = 2.0;
+  far_amplitude = 100.0;
+  run(40);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_CTRL, 0x00002100u);
+  write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(PEER_ADDR, 0x00204001u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(9, 4000000);
+  far_on = 2;
+  run_until_phase(5, 4000);
+  return phase_start[5];
+}
+
+/* Leaving CONVERGE drops the owed updates: with N the last CONVERGE pair, the
+   FFE stops after err[N - 2] and the DFE after err[N - 1]. */
+static void test_eq_exit(void) {
+  struct eq_words at[6];
+  int f[16];
+  int b[48];
+  long long mc;
+  long long n;
+  int j;
+
+  /* STOP at a slot boundary */
+  mc = master_converging();
+  run_to_slot(mc + 2000);
+  take_words(&at[0]);
+  write_reg(HEK_TRAIN, HEK_TRAIN_STOP_MASK);
+  for (j = 1; j < 6; j++) {
+    run_to_slot(at[0].slot + j);
+    take_words(&at[j]);
+  }
+  CHECK(phase_start[0] > at[0].slot && phase_start[0] <= at[0].slot + 2,
+        "IDLE at slot %lld after slot %lld", phase_start[0], at[0].slot);
+  n = phase_start[0] - 1;
+  j = (int)(n + 1 - at[0].slot);
+  CHECK(err_of[n - 2] != 0 && err_of[n - 1] != 0, "zero errors at the end of CONVERGE");
+  memcpy(f, at[j - 1].ffe, sizeof(f));
+  memcpy(b, at[j - 1].dfe, sizeof(b));
+  ffe_step(f, mc, n - 2);
+  dfe_step(b, mc, n - 2);
+  CHECK(words_match(f, at[j].ffe, 16) && words_match(b, at[j].dfe, 48),
+        "STOP: words at slot N + 1 differ from the update by err[N - 2]");
+  dfe_step(b, mc, n - 1);
+  CHECK(words_match(f, at[j + 1].ffe, 16) && words_match(b, at[j + 1].dfe, 48),
+        "STOP: words at slot N + 2 differ from the DFE update by err[N - 1] alone");
+  CHECK(words_match(f, at[j + 2].ffe, 16) && words_match(b, at[j + 2].dfe, 48),
+        "STOP: words changed after slot N + 2");
+
+  /* the strobes stop: the DFE update by err[N - 1] lands before FAIL */
+  mc = master_converging();
+  run_to_slot(mc + 2000);
+  take_words(&at[0]);
+  n = at[0].slot - 1;
+  strobes_on = 0;
+  run_until_phase(8, 100);
+  CHECK(hek_model_phase() == 8, "no FAIL after the strobes stopped");
+  run(100);
+  take_words(&at[1]);
+  memcpy(f, at[0].ffe, sizeof(f));
+  memcpy(b, at[0].dfe, sizeof(b));
+  dfe_step(b, mc, n - 1);
+  CHECK(words_match(f, at[1].ffe, 16) && words_match(b, at[1].dfe, 48),
+        "strobe loss: words differ from the DFE update by err[N - 1] alone");
+}
+
+/* a slot cut short by an extra strobe: no estimate, no update, no TDR result */
+static void test_cut_slot(void) {
+  long long p0;
+  long long cut;
+  int before[TAPS];
+  int dc;
+  int k;
+  int p;
+  unsigned value;
+  unsigned mask;
+
+  /* a LOAD filter slot: both samples without an estimate, the words unchanged */
+  start_over();
+  offset = 1.0;
+  echo[0] = 200.0;
+  echo[5] = -90.0;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  cut = p0 + 1 + 32891 + 10;
+  run_to_slot(cut);
+  for (k = 0; k < TAPS; k++) before[k] = hek_model_tap(k);
+  dc = hek_model_dc();
+  next_pair_delta = -2;
+  run_to_slot(cut + 1);
+  run(20);
+  CHECK(hek_model_phase() == 7 && hek_model_cause() == 6, "cut slot: phase %d cause %d",
+        hek_model_phase(), hek_model_cause());
+  CHECK(est_of[cut - 1][0] != 0 && est_of[cut - 1][1] != 0, "no estimate before the cut slot");
+  for (p = 0; p < 2; p++) {
+    CHECK(est_of[cut][p] == 0 && res_of[cut][p] == 256 * y_of[cut][p] - dc,
+          "cut slot, phase %d: est %d res %d, 256 * y - dc is %d", p, est_of[cut][p],
+          res_of[cut][p], 256 * y_of[cut][p] - dc);
+  }
+  CHECK(taps_equal(before), "EC words changed in a cut slot");
+
+  /* the last TDR slot cut: no TDR_DONE, HEK_TDR keeps its reset value */
+  start_over();
+  offset = 1.0;
+  echo[0] = 200.0;
+  echo[20] = -90.0;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  run_to_slot(p0 + 1 + 32890);
+  next_pair_delta = -2;
+  run(200);
+  value = read_reg(HEK_TDR, &mask, NULL);
+  CHECK(events[4] == 0 && value == 0xFFu && mask == 0xFFFFFFFFu,
+        "cut TDR slot: %lld TDR_DONE, HEK_TDR 0x%08x mask 0x%08x", events[4], value, mask);
+
+  /* a cut correlation pass leaves the words undefined until the next attempt's first pass */
+  start_over();
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_BACKOFF, 0x4000ACE1u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(3, 20000);
+  CHECK(hek_model_ec_defined(), "EC words undefined before any cut");
+  run(500);
+  next_pair_delta = -2;
+  run(200);
+  CHECK(!hek_model_ec_defined() && events[2] == 1 && hek_model_cause() == 6,
+        "cut correlation pass: defined %d, %lld failed attempts, cause %d", hek_model_ec_defined(),
+        events[2], hek_model_cause());
+  run_until_phase(3, 20000);
+  p0 = phase_start[2];
+  run_to_slot(p0 + 1 + 97);
+  CHECK(!hek_model_ec_defined(), "EC words defined before the first correlation pass");
+  run_to_slot(p0 + 1 + 98);
+  CHECK(hek_model_ec_defined(), "EC words still undefined after the first correlation pass");
 }
 
 int main(void) {
@@ -986,6 +1581,14 @@ int main(void) {
   test_link();
   test_timing_loop(1);
   test_timing_loop(0);
+  test_hold();
+  test_slave_quiet();
+  test_main_tap(3, 0);
+  test_main_tap(15, 0);
+  test_main_tap(2, 0);
+  test_main_tap(3, 1);
+  test_eq_exit();
+  test_cut_slot();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }
