@@ -77,8 +77,8 @@ module hek_timing
   end
 
   // Loop filter
-  // An update runs in four cycles inside slot m + 1. The first updates integ and registers
-  // the proportional term, the next two add the three terms in a low and a high half,
+  // An update runs in four cycles inside slot m + 1. The first updates integ and keeps
+  // the detector value, the next two add the three terms in a low and a high half,
   // and the last takes off the step threshold. Between the halves pacc_q holds the new
   // low bits above the old high bits.
   logic loop_run;
@@ -101,8 +101,8 @@ module hek_timing
   logic signed [IntegWidth:0] integ_full;
   shifted_t shifted;
   logic shifted_over;
-  logic term_over_q;
-  term_t term_q;
+  detector_t detector_q;
+  term_t term;
   logic [LowWidth+CarryWidth-1:0] low_full;
   logic [CarryWidth-1:0] carry_q;
   high_t high_sum;
@@ -115,7 +115,7 @@ module hek_timing
   // ones from the step bit up, which is -2^(14 + KI_SHIFT)
   assign step_mask = {PaccWidth{1'b1}} << step_exp;
 
-  // integrator and proportional term
+  // integrator
   always_comb begin
     integ_full = (IntegWidth + 1)'(integ_q) + (IntegWidth + 1)'(detector)
         + (IntegWidth + 1)'($signed({1'b0, detector_i.carry}));
@@ -126,24 +126,27 @@ module hek_timing
     end else begin
       integ_d = integ_t'(integ_full);
     end
-
-    // A proportional term of 2^32 or more saturates pacc whatever the other two terms
-    // are, so only its sign and a flag are kept.
-    shifted = shifted_t'(detector) <<< gain_q;
-    shifted_over = $unsigned(shifted[ShiftedWidth-1:PaccWidth]) !=
-        {(ShiftedWidth - PaccWidth) {shifted[ShiftedWidth-1]}};
   end
 
   always_ff @(posedge clk_i) begin
     if (loop_run) begin
-      term_q      <= {shifted[ShiftedWidth-1], shifted[TermWidth-2:0]};
-      term_over_q <= shifted_over;
+      detector_q <= detector;
     end
+  end
+
+  // proportional term
+  // A term of 2^32 or more saturates pacc whatever the other two terms are, so the halves
+  // take it clipped to 33 bits, sign included, and a flag.
+  always_comb begin
+    shifted = shifted_t'(detector_q) <<< gain_q;
+    shifted_over = $unsigned(shifted[ShiftedWidth-1:PaccWidth]) !=
+        {(ShiftedWidth - PaccWidth) {shifted[ShiftedWidth-1]}};
+    term = {shifted[ShiftedWidth-1], shifted[TermWidth-2:0]};
   end
 
   // low half of the sum
   assign low_full = (LowWidth + CarryWidth)'(pacc_q[LowWidth-1:0])
-      + (LowWidth + CarryWidth)'(term_q[LowWidth-1:0])
+      + (LowWidth + CarryWidth)'(term[LowWidth-1:0])
       + (LowWidth + CarryWidth)'(integ_q[LowWidth-1:0]);
 
   always_ff @(posedge clk_i) begin
@@ -157,10 +160,10 @@ module hek_timing
   // 32-bit range.
   always_comb begin
     high_sum = high_t'($signed(pacc_q[PaccWidth-1:LowWidth])) +
-        high_t'($signed(term_q[TermWidth-1:LowWidth])) +
+        high_t'($signed(term[TermWidth-1:LowWidth])) +
         high_t'($signed(integ_q[IntegWidth-1:LowWidth])) + high_t'($signed({1'b0, carry_q}));
-    if (term_over_q) begin
-      pacc_sum = term_q[TermWidth-1] ? PaccMin : PaccMax;
+    if (shifted_over) begin
+      pacc_sum = term[TermWidth-1] ? PaccMin : PaccMax;
     end else if (high_sum > high_t'(PaccMax >>> LowWidth)) begin
       pacc_sum = PaccMax;
     end else if (high_sum < high_t'(PaccMin >>> LowWidth)) begin
@@ -351,8 +354,8 @@ module hek_timing
 
   always_ff @(posedge clk_i) begin
     if (loop_run) begin
-      partial_exact_q <= (ShiftedWidth + 2)'(pacc_q) + (ShiftedWidth + 2)'(shifted)
-          + (ShiftedWidth + 2)'(integ_d);
+      partial_exact_q <= (ShiftedWidth + 2)'(pacc_q)
+          + (ShiftedWidth + 2)'(shifted_t'(detector) <<< gain_q) + (ShiftedWidth + 2)'(integ_d);
       pacc_before_q <= pacc_q;
     end
   end
@@ -384,7 +387,7 @@ module hek_timing
   `HEK_COVER(c_loop_step_lost, step_cycle && armed_q && loop_armed_q)
   `HEK_COVER(c_integ_saturates, loop_run && (integ_d == IntegMax || integ_d == IntegMin))
   `HEK_COVER(c_pacc_saturates, high_q && (pacc_sum == PaccMax || pacc_sum == PaccMin))
-  `HEK_COVER(c_term_over, high_q && term_over_q)
+  `HEK_COVER(c_term_over, high_q && shifted_over)
   `HEK_COVER(c_manual_replaces, cmd_i.step && armed_q)
 
 endmodule
