@@ -141,13 +141,12 @@ module hek_timing
     shifted = shifted_t'(detector_q) <<< gain_q;
     shifted_over = $unsigned(shifted[ShiftedWidth-1:PaccWidth]) !=
         {(ShiftedWidth - PaccWidth) {shifted[ShiftedWidth-1]}};
-    term = {shifted[ShiftedWidth-1], shifted[TermWidth-2:0]};
+    term = $signed({shifted[ShiftedWidth-1], shifted[TermWidth-2:0]});
   end
 
   // low half of the sum
-  assign low_full = (LowWidth + CarryWidth)'(pacc_q[LowWidth-1:0])
-      + (LowWidth + CarryWidth)'(term[LowWidth-1:0])
-      + (LowWidth + CarryWidth)'(integ_q[LowWidth-1:0]);
+  assign low_full = {{CarryWidth{1'b0}}, pacc_q[LowWidth-1:0]}
+      + {{CarryWidth{1'b0}}, term[LowWidth-1:0]} + {{CarryWidth{1'b0}}, integ_q[LowWidth-1:0]};
 
   always_ff @(posedge clk_i) begin
     if (low_q) begin
@@ -169,7 +168,7 @@ module hek_timing
     end else if (high_sum < high_t'(PaccMin >>> LowWidth)) begin
       pacc_sum = PaccMin;
     end else begin
-      pacc_sum = {high_sum[PaccWidth-LowWidth-1:0], pacc_q[LowWidth-1:0]};
+      pacc_sum = $signed({high_sum[PaccWidth-LowWidth-1:0], pacc_q[LowWidth-1:0]});
     end
   end
 
@@ -191,7 +190,7 @@ module hek_timing
 
     pacc_d = pacc_q + step_adjust;
     if (low_q) begin
-      pacc_d = {pacc_q[PaccWidth-1:LowWidth], low_full[LowWidth-1:0]};
+      pacc_d = $signed({pacc_q[PaccWidth-1:LowWidth], low_full[LowWidth-1:0]});
     end else if (high_q) begin
       pacc_d = pacc_sum;
     end
