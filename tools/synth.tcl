@@ -16,6 +16,9 @@ if {[llength $kept] > 0} {
 # instead of the six-bit groups that cost and drive alone would pick.
 set_clock_gating -cells $clock_gate -max_bits 32
 read_sdc $sdc
+# Aim at 85% of the period, so that paths also meet the clock with ideal clocks and
+# wires priced by fan-out, not only by the layout estimate.
+set_layout_estimate -figures {aim 0.85}
 
 synthesize -stages $out_dir/stages
 write_hints $out_dir/hints
