@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draws the mutant lines with shuf on a fixed seed: 15 control and 15 data lines into a new
-# mutants.tsv, or with "add" the rows that bring each kind back to 15 after rows have left
+# mutants.tsv, or with "add FIRST" the rows that bring each kind back to 15 after rows have
+# left, numbered from FIRST so that no id of a row that left is used again
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 table=$here/mutants.tsv
@@ -21,8 +22,7 @@ case $mode in
     ;;
   add)
     [ -e "$table" ] || { echo "no mutants.tsv to add to" >&2; exit 1; }
-    last=$(awk -F'\t' 'NR > 1 { sub("M", "", $1); if ($1 + 0 > n) n = $1 + 0 } END { print n + 0 }' "$table")
-    next=$((last + 1))
+    next=${2:?usage: draw.sh add FIRST_ID}
     # lines already in the table are not drawn again
     while IFS=$'\t' read -r unit line kind; do
       text=$(sed -n "${line}p" "$here/../../rtl/$unit.sv" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
@@ -38,7 +38,7 @@ case $mode in
     [ -s "$work/drawn" ] || { echo "nothing to add"; exit 0; }
     ;;
   *)
-    echo "usage: draw.sh [add]" >&2
+    echo "usage: draw.sh [add FIRST_ID]" >&2
     exit 2
     ;;
 esac
