@@ -59,6 +59,16 @@ $(TB2_BIN): $(RTL_F) $(RTL_SRC) $(TB2_SRC) $(TB_INC) $(DPI_OBJ)
 	  -Mdir $(TB2_DIR) +incdir+dv/tb -f $(RTL_F) $(TB2_SRC) $(abspath $(DPI_OBJ)) -LDFLAGS -lm \
 	  > $(TB2_DIR)/build.log 2>&1 || { tail -40 $(TB2_DIR)/build.log; exit 1; }
 
+# directed checks of the reference model, worked out by hand from the specification
+MODEL_TEST := $(BUILD)/model/model_test
+$(MODEL_TEST): dv/c/test/model_test.c $(DPI_SRC) $(DPI_HDR)
+	@mkdir -p $(dir $@)
+	$(DPI_CC) $(DPI_CFLAGS) dv/c/test/model_test.c $(wildcard dv/c/hek_model*.c) dv/c/hek_twin.c -lm -o $@
+
+.PHONY: model-test
+model-test: $(MODEL_TEST)
+	$(MODEL_TEST)
+
 # self-test of the two-ended line against the single-ended channel
 LINE_TEST := $(BUILD)/line/line_test
 $(LINE_TEST): dv/c/test/line_test.c dv/c/hek_line.c dv/c/hek_channel.c $(DPI_HDR)
