@@ -126,6 +126,7 @@ module hek_tb;
   `include "hek_tb_bfm.svh"
   `include "hek_tb_scoreboard.svh"
   `include "hek_tb_tests.svh"
+  `include "hek_tb_corner.svh"
 
   initial begin : main
     string ppm_text;

@@ -1051,7 +1051,9 @@ task automatic run_test();
     "link": test_link();
     "link_loss": test_link_loss();
     "readback": test_readback();
-    default: tb_error($sformatf("unknown test %s", test_name));
+    default:
+    if (is_corner_test(test_name)) run_corner_test(test_name);
+    else tb_error($sformatf("unknown test %s", test_name));
   endcase
   repeat (20) @(posedge clk);
 endtask
