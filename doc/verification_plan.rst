@@ -210,8 +210,173 @@ These tests wait for parts that are not built yet, and the known issues list the
      - a fractional ADC offset with an echo 20 dB below full scale still gives
        45 dB initial ERLE
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench once more in Verilator with line
+and branch coverage and the cover points, runs every line of the suite on it (the
+same lines as ``make test``, listed known failures included, since they still run
+most of their test), merges the coverage files and writes
+``build/cov/report.txt``. Only ``rtl/`` is counted. The testbench, the models and
+the property files are left out. The target fails below 90% of the lines or of the
+branches, when a plan cover point is not hit and not listed, when an exclusion no
+longer matches anything, or when a test outside the known failures fails.
+
+A line counts as hit when every statement block that lists it was run, and a
+branch is one arm of an ``if``, a ``case`` or a ``?:``. The report gives the figures
+by unit and lists the lines and branch arms that were not reached. On two jobs the
+whole target took about 10 minutes, of which about 2.5 went to the build. It was not
+timed on eight cores.
+
+Exclusions and cover points that are still waiting for a test are listed with their
+reason in ``dv/cov/exclusions.txt``. A line or branch may be excluded only when it
+cannot be reached, and none is. Two of the lines that were not reached cannot be:
+the ``default`` arms of the write decode and of the readback bank select in
+``hek_regs``, whose other arms already take every value that gets there. Five plan
+cover points wait for a test, and the known issues list them.
+
+The plan cover points are in ``dv/cov/hek_cover.sv``, bound into ``hek_top``:
+
+- every arc of the phase table, every failure cause and the end of the retries,
+- a spacing violation and strobe loss in each checked phase,
+- slots of 9, 10 and 11 cycles,
+- START and STOP in one write, a command that replaces a pending one, a seed write
+  in the cycle the backoff LFSR advances,
+- the load pass at converter latency 0 and 7, a TDR peak in the last four taps, an
+  ADC clip during PROBE or CORRELATE,
+- a timing step in CONVERGE or DATA and a manual step,
+- readback of each bank and a readback request in DATA,
+- DATA reached in master and in slave mode, the PCS code 2'b10, an APB access in
+  the first cycle after reset and an error response.
+
+The units' own ``HEK_COVER`` points are reported beside them but do not fail the
+target.
+
+.. list-table:: Coverage measured by ``make coverage``
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - ``hek_dfe``
+     - 97.9% (188 of 192)
+     - 88.2% (60 of 68)
+   * - ``hek_ecctl``
+     - 99.1% (115 of 116)
+     - 89.1% (98 of 110)
+   * - ``hek_ffe``
+     - 100.0% (110 of 110)
+     - 94.2% (81 of 86)
+   * - ``hek_lanes``
+     - 100.0% (8 of 8)
+     - 100.0% (18 of 18)
+   * - ``hek_probe``
+     - 93.8% (137 of 146)
+     - 93.0% (106 of 114)
+   * - ``hek_regs``
+     - 98.9% (184 of 186)
+     - 100.0% (14 of 14)
+   * - ``hek_rxfront``
+     - 100.0% (72 of 72)
+     - 88.0% (81 of 92)
+   * - ``hek_timing``
+     - 84.6% (55 of 65)
+     - 90.9% (40 of 44)
+   * - all units
+     - 97.1% (869 of 895)
+     - 91.2% (498 of 546)
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys task in ``dv/formal`` and then one top-level
+test (``startup_master`` on ``c_noecho``) in the simulator named in
+``tools/README.rst`` with every property file bound in. A task passes only when
+SymbiYosys ends in PASS. A failed or undecided proof, a time-out (180 s a task) or
+a missing tool fails the target. On two jobs the whole target took about three minutes,
+of which the two lane proofs took about 80 and 100 seconds and the simulator run
+about ten seconds.
+
+Each property file in ``dv/formal`` is bound to its unit and holds every property
+twice: as a clocked ``assert property`` of one expression for the proof, because
+the proof's reader takes no sequences, and as concurrent SVA for simulation. The
+coverage build binds the same files, so the concurrent forms are checked in every
+test of the suite as well. Where a unit relies on another unit's behaviour, its
+proof assumes it, and the other unit's proof asserts the same thing.
+
+.. list-table:: Proofs of ``make formal``
+   :header-rows: 1
+
+   * - task
+     - what is proved
+     - size and depth
+   * - ``hek_regs``
+     - After a setup phase, ``pready_o`` is low in the first access cycle and high
+       in the second, only in an access, and low in reset. ``pslverr_o`` comes only
+       with ``pready_o``. An access straddling reset ends in its first cycle with an
+       error. An error transfer reads zero and changes no configuration, command,
+       readback selection or interrupt enable, and clears no status bit.
+     - full size, induction depth 6
+   * - ``hek_probe_transmit``
+     - ``pcs_tx_req_o`` comes only in CONVERGE and DATA, never twice in a row, and
+       the next cycle carries a DAC strobe with the symbol taken. A DAC strobe of a
+       CONVERGE or DATA slot always has its request. Outside PROBE to LOAD and
+       CONVERGE and DATA the DAC symbol is 0, and a PN symbol is +1 or -1. The slot
+       cycle and the attempt control behave as ``hek_ecctl`` assumes: they change
+       between slot starts only towards IDLE, QUIET or FAIL, the slot index steps
+       by one, and a phase change at a slot start follows the phase table.
+     - full size, induction depth 4
+   * - ``hek_probe_phases``
+     - PROBE ends within 96 slots and CORRELATE within 32,767. A master's QUIET
+       and CONVERGE end within their timeout times 1,024 slots, or one slot for a
+       timeout of 0. A slave's QUIET has no such bound, because its timer restarts
+       on loud blocks and does not run while it seeks a loud block.
+       The bounds are proved for any settings, held from reset on. In simulation
+       they are checked wherever the settings did not change within the phase.
+     - full size, induction depth 4
+   * - ``hek_ecctl``
+     - A lane ALU writes only when its bank shifts. A selected head always starts
+       the accumulator. No accumulator takes more than four tree results before it
+       starts again. The proof assumes the slot timing and attempt control that
+       ``hek_probe_transmit`` proves, including the phase table's arcs at slot
+       starts. Since the lane command became registered, the induction no longer
+       closes, so this task fails (see the known issues).
+     - full size, induction depth 12
+   * - ``hek_lanes_banks``
+     - A bank that does not shift keeps its eight words, and a bank that shifts
+       moves words 1 to 7 down unchanged, so one word is written per cycle, at the
+       tail.
+     - 24 lanes, induction depth 2
+   * - ``hek_lanes_tails``
+     - The tail written by the first, add and load operations equals the saturated
+       result computed in 32 bits, so no word wraps.
+     - 24 lanes, checked on lane 0 (the lanes are identical), induction depth 2
+   * - ``hek_ffe``
+     - A bank holds or shifts by one word, and an LMS write moves a tap by at most
+       2^11, so it never wraps.
+     - full size, induction depth 2
+   * - ``hek_dfe``
+     - A bank holds or shifts by one word, a clear pass writes zero, and an LMS
+       write moves a tap by at most 256.
+     - full size, induction depth 2
+
+The read side of a bank needs no proof, because the lanes, the FFE and the DFE
+read a bank only at word 0 and every bank is a shift register. The lane
+accumulators are checked in simulation only (``p_acc_exact`` and ``p_acc_adds`` in
+``hek_lanes_props.sv``). Their proof did not end within five minutes, even at four
+lanes. Their bound follows from the ``hek_ecctl`` proof, because four results of
+at most 24 * 2^19 stay below the 2^26 that the 27-bit accumulator holds.
+
+The lane proofs assume that no lane gets plus and minus together, which
+``hek_lanes`` asserts in simulation. The bounds of LOAD, BACKOFF and HOLD are not
+proved yet. LOAD waits on energy results from ``hek_rxfront``, BACKOFF on a
+product of two settings that the proof did not manage within three minutes, and
+HOLD reached the RTL too late for a proof in this round. The simulation forms of both are in
+``hek_probe_props.sv``: BACKOFF lasts at most (2^``WIDTH`` - 1) * ``UNIT`` slots
+after its first (``p_backoff_bound``), and HOLD at most ``PEER_TIMEOUT`` * 1,024
+slots before its first loud block (``p_hold_bound``).
+
 Not covered yet
 ---------------
 
-Coverage, formal proofs and the layout flow are not run yet. The known issues list
-what is missing and why.
+The layout flow is not run yet. The known issues list what is missing and why.

@@ -12,10 +12,15 @@ set_reset_inputs rst_ni
 if {[llength $kept] > 0} {
   set_keep_hierarchy {*}$kept
 }
-set_clock_gating -cells $clock_gate
+# Up to 32 bits behind one gate, so a bank word or a whole tap group shares one gate
+# instead of the six-bit groups that cost and drive alone would pick.
+set_clock_gating -cells $clock_gate -max_bits 32
 read_sdc $sdc
+# Aim at 85% of the period, so that paths also meet the clock with ideal clocks and
+# wires priced by fan-out, not only by the layout estimate.
+set_layout_estimate -figures {aim 0.85}
 
-synthesize
+synthesize -stages $out_dir/stages
 write_hints $out_dir/hints
 
 puts "== results"
