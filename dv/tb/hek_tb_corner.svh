@@ -457,8 +457,11 @@ task automatic test_reset_phases();
         train_start();
         wait_phase(PhLoad, StartupCycles, reached);
         if (reached) expect_after_check(1'b0, StartupCycles, reached);
-        far_follows_link = 1'b1;
-        if (!reached) continue;
+        // a silent far end keeps HOLD going until the reset
+        if (!reached) begin
+          far_follows_link = 1'b1;
+          continue;
+        end
       end
       default: begin
         train_start();
@@ -479,6 +482,7 @@ task automatic test_reset_phases();
              "%0d accesses without setup after %0d straddles", orphan_accesses, (t + 1) / 2));
     corner_settings(1'b0);
     apb_write(addr_backoff, 32'hFF04_ACE1);
+    far_follows_link = 1'b1;
     access = straddle ? "a straddling write of START, then a write" : "a write";
     $display(
         "reset_phases: reset in phase %0d, %s from the first free cycle, IDLE and reset values after it",
