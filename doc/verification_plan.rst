@@ -183,40 +183,83 @@ there may be two at most. The classifier of control and datapath lines is a word
 list, so a few reset-branch lines were drawn as control. Their faults change only
 a reset value that is overwritten before it is read.
 
-Planned tests
--------------
+Corner cases
+------------
 
-These tests wait for parts that are not built yet, and the known issues list them.
+These tests are in ``dv/tb/hek_tb_corner.svh`` and run on the single-instance
+testbench like the others.
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - checks
-   * - two-instance link
-     - two blocks back to back on one cable, one master and one slave, both reach
-       DATA because the master probes first and holds silent while the slave probes
-   * - master phase sweep
-     - in master mode, the far end's phase swept over one symbol in steps of 1/8,
-       DATA and the SNR target reached at every phase with the main tap chosen by
-       the block
-   * - far end mid-probe
-     - the far end starts during PROBE, the residual check fails, the block backs
-       off and the retry succeeds once the far end is silent
-   * - clip during the probe
+   * - ``far_mid_probe``
+     - the far end starts during PROBE, the residual check fails with cause
+       RESIDUAL at the slot worked out from the specification, the block backs off
+       and the retry passes its check once the far end is silent
+   * - ``clip_probe``
      - the ADC clips during CORRELATE, the count passes CLIP_LIMIT, the attempt
-       fails with cause CLIP and the retries follow
-   * - DC offset
-     - a fractional ADC offset with an echo 20 dB below full scale still gives
+       fails with cause CLIP at the first filter slot and the retry passes
+   * - ``dc_fraction``
+     - an ADC offset of 0.37 LSB with an echo 20 dB below full scale still gives
        45 dB initial ERLE
+   * - ``step_in_lms``
+     - manual phase steps land in the update cycles of 9-cycle slots, and the model
+       comparison stays exact
+   * - ``retrain_slave``
+     - START in DATA in slave mode at +100 ppm, no decision repeated or torn, and
+       the block reaches DATA again
+   * - ``reset_phases``
+     - reset in every phase, an access in the first cycle after each reset, and an
+       access that straddles reset
+   * - ``link_all``
+     - DATA on every cable in both modes with no symbol errors
+   * - ``pcs_order``
+     - every PCS symbol reaches the DAC once and in order at +100 and -100 ppm
+
+Two blocks on one line
+----------------------
+
+The link testbench (``dv/tb/hek_tb2.sv``) runs two blocks back to back, one master
+and one slave, over the two-ended line model ``dv/c/hek_line.c``. Each end's DAC
+drives its own hybrid echo into its own ADC and the cable's far-end response into
+the other end's ADC, every term at its true launch and sample instants, from the
+same cable tables. The slave samples at PPM from the master and follows its own
+phase steps, and it launches its symbols on its own slots. Each end has its own APB
+and PCS tasks, PCS source, decision checker against the other end's symbols, and
+reference model instance (``hek_model_select``). Firmware on each end writes START
+with RETRIES(3) and answers LINK_DOWN with START. ``make line-test`` checks the line
+model against the single-ended channel and against a direct sum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``link2``
+     - both ends reach DATA, the slave within 60,000 symbols of its probe end, SNR
+       of at least 22 dB and no symbol errors in 200,000 symbols at both ends
+   * - ``order_together``, ``order_master_first``, ``order_slave_first``,
+       ``order_slave_in_probe``, ``order_slave_resid``, ``order_master_resid``,
+       ``order_retrain_master``, ``order_retrain_slave``, ``order_slave_reset``
+     - the start orders of the specification's two-PHY settings, each ending in
+       DATA on both ends with the retries it is specified to use, and the phase
+       sequence of both ends compared with the model
+   * - ``slave_alone``, ``master_alone``
+     - a slave waits in QUIET without a timeout, and a master's HOLD times out
+       without using a retry
+   * - ``sweep2_0`` to ``sweep2_7``
+     - master-mode phase sweep: the slave-to-master path is delayed by k/8 symbol on
+       every cable, and every point reaches DATA with no symbol errors
 
 Coverage
 --------
 
 ``make coverage`` builds the top-level testbench once more in Verilator with line
-and branch coverage and the cover points, runs every line of the suite on it (the
-same lines as ``make test``, listed known failures included, since they still run
-most of their test), merges the coverage files and writes
+and branch coverage and the cover points, runs every line of the suite that belongs
+to the single-instance testbench on it (listed known failures included, since they
+still run most of their test; the link testbench's lines are left out), merges the coverage files and writes
 ``build/cov/report.txt``. Only ``rtl/`` is counted. The testbench, the models and
 the property files are left out. The target fails below 90% of the lines or of the
 branches, when a plan cover point is not hit and not listed, when an exclusion no
