@@ -36,7 +36,7 @@ module hek_lanes_props
       ref_t base;
       ref_t delta;
       ref_t coef;
-      base = lane_cmd_i.first[lane] ? ref_t'(0) : ref_t'(bank_q[lane][0]);
+      base = lane_cmd_i.first ? ref_t'(0) : ref_t'(bank_q[lane][0]);
       delta = lane_cmd_i.plus[lane] ? ref_t'($signed(lane_cmd_i.operand)) :
           (lane_cmd_i.minus[lane] ? -ref_t'($signed(lane_cmd_i.operand)) : ref_t'(0));
       coef = ref_t'($signed(bank_q[lane][0][WordWidth-1:HeadLsb]));
