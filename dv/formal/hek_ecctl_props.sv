@@ -12,6 +12,9 @@ module hek_ecctl_props
 );
 
   localparam int unsigned MaxAdds = 4;
+  localparam logic [SlotIndexWidth-1:0] LastProbeSlot = SlotIndexWidth'(LeadInSlots - 1);
+  localparam logic [SlotIndexWidth-1:0] LastCorrelateSlot =
+      SlotIndexWidth'(LeadInSlots + PnPeriod - 1);
 
   // tree results added into each phase since it was last started
   logic [2:0] adds_q[2];
@@ -73,6 +76,12 @@ module hek_ecctl_props
   // attempt control changes only at a slot start, except for a phase change to IDLE,
   // QUIET or FAIL. An attempt starts with PROBE, and the first slot starts in a phase
   // without a pass.
+  //
+  // The registered lane command plans a filter, sum or TDR pass from the plan of the next
+  // slot taken a cycle before its start, so the proof also needs what makes that plan
+  // right or wrong only towards no pass. A slot ends no earlier than slot cycle 1, the
+  // converter latency changes only in QUIET, and PROBE and CORRELATE end at their last
+  // slot index. Without these the induction finds slots that gain a pass unplanned.
   always_comb begin
     if (initial_q) begin
       assume (!rst_ni);
@@ -90,11 +99,14 @@ module hek_ecctl_props
       assume (!ctl_i.attempt_start || ctl_i.slot_index == '0);
       assume (slot_i.slot_cycle == (slot_end_q ? 4'd0
           : (slot_cycle_q == '1 ? slot_cycle_q : slot_cycle_q + 1'b1)));
+      assume (slot_i.slot_cycle != '0 || !slot_i.phase);
+      assume (ctl_i.conv_latency == ctl_q.conv_latency || ctl_i.phase == PhQuiet);
+      assume (ctl_i.phase != PhProbe || ctl_i.slot_index <= LastProbeSlot);
+      assume (ctl_i.phase != PhCorrelate || ctl_i.slot_index <= LastCorrelateSlot);
       if (!slot_i.slot_start) begin
         assume (ctl_i.slot_index == ctl_q.slot_index);
         assume (!ctl_i.attempt_start && !ctl_i.converge_start);
         assume (ctl_i.phase == ctl_q.phase || ctl_i.phase inside {PhIdle, PhQuiet, PhFail});
-        assume (ctl_i.conv_latency == ctl_q.conv_latency || ctl_i.phase == PhQuiet);
       end
     end
   end

@@ -113,6 +113,15 @@ module hek_probe_props
       && (ctl_o.phase == ctl_q.phase || ctl_o.phase inside {PhIdle, PhQuiet, PhFail})
       && (ctl_o.conv_latency == ctl_q.conv_latency || ctl_o.phase == PhQuiet));
 
+  // what hek_ecctl needs to plan a pass a cycle ahead
+  logic latency_steady;
+  logic probe_in_time;
+  logic correlate_in_time;
+
+  assign latency_steady = ctl_o.conv_latency == ctl_q.conv_latency || ctl_o.phase == PhQuiet;
+  assign probe_in_time = ctl_o.phase != PhProbe || ctl_o.slot_index <= LastProbeSlot;
+  assign correlate_in_time = ctl_o.phase != PhCorrelate || ctl_o.slot_index <= LastCorrelateSlot;
+
   assign next_cycle = slot_end_q ? 4'd0 : (slot_cycle_q == '1 ? slot_cycle_q : slot_cycle_q + 1'b1);
 
   // DAC symbol classes
@@ -274,6 +283,14 @@ module hek_probe_props
   assert property (@(posedge clk_i) !rst_ni || $past(!rst_ni) || slot_steps);
   f_ctl_steady :
   assert property (@(posedge clk_i) !rst_ni || $past(!rst_ni) || ctl_steady);
+  f_end_after_cycle0 :
+  assert property (@(posedge clk_i) !rst_ni || slot_o.slot_cycle != '0 || !slot_o.phase);
+  f_latency_in_quiet :
+  assert property (@(posedge clk_i) !rst_ni || $past(!rst_ni) || latency_steady);
+  f_probe_last_slot :
+  assert property (@(posedge clk_i) !rst_ni || probe_in_time);
+  f_correlate_last_slot :
+  assert property (@(posedge clk_i) !rst_ni || correlate_in_time);
 
 `ifdef HEK_FORMAL_PHASES
   // helpers that tie the bounds to the slot index and the phase timer
@@ -344,6 +361,14 @@ module hek_probe_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> slot_steps);
   p_ctl_steady :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> ctl_steady);
+  p_end_after_cycle0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_o.slot_cycle == '0 |-> !slot_o.phase);
+  p_latency_in_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> latency_steady);
+  p_probe_last_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_in_time);
+  p_correlate_last_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) correlate_in_time);
 
   p_probe_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) probe_bound);
