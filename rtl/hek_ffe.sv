@@ -379,6 +379,7 @@ module hek_ffe
   // their path.
   logic signed [FfeCoefWidth-1:0] coef[NumBanks];
   logic signed [EqWidth-1:0] factor[NumBanks];
+  logic signed [EqWidth-1:0] detector_a;
   logic signed [EqWidth-1:0] detector_b;
   logic signed [EqWidth-1:0] detector_extra;
   logic signed [PairWidth-1:0] product_q;
@@ -397,6 +398,9 @@ module hek_ffe
     end
   end
 
+  // We mask a as well, although b = 0 already zeroes the product. The history is not reset,
+  // and an unwritten word times zero still reads as unknown in a four-state simulation.
+  assign detector_a = history_q[1][LmsLag] & $signed({EqWidth{detector_live_q}});
   assign detector_b = history_q[0][LmsLag] & $signed({EqWidth{detector_live_q}});
 
   always_comb begin
@@ -407,7 +411,7 @@ module hek_ffe
     detector_extra = '0;
     // selected by pass_q alone, as product_q loads only in a pass or an insert cycle
     if (!pass_q) begin
-      coef[0] = FfeCoefWidth'(history_q[1][LmsLag]);
+      coef[0] = FfeCoefWidth'(detector_a);
       coef[1] = FfeCoefWidth'(~phase0_q);
       factor[0] = detector_b;
       factor[1] = detector_b;
