@@ -43,12 +43,6 @@ Features not built yet
        CONVERGE or HOLD time out (``c_cause_timeout``), or writes START and STOP
        together or one over a pending one at the top level (``c_start_and_stop``,
        ``c_command_replaced``).
-   * - ``make formal`` fails
-     - The ``hek_ecctl`` proof (at most four tree results per accumulator between
-       restarts) passed on the RTL before the lane command became registered. On
-       the current RTL its induction at depth 12 ends undecided, so the target
-       fails. No counterexample from reset was found with legal slot timing and
-       phase arcs at depth 24, but that bound does not reach a pass.
    * - proofs not done
      - The phase bounds of LOAD, BACKOFF and HOLD are not proved. BACKOFF's and
        HOLD's are checked in simulation. The lane accumulators are checked in
@@ -81,13 +75,15 @@ Weaknesses
   equivalence proofs, about ten minutes on eight cores and far longer on two. The
   whole CI run took about 15 minutes on eight cores, over its ten-minute aim.
 - Under the four-state simulator, ``reset_apb`` with seed 1 trips the RTL's own
-  ``a_read_known`` in ``hek_regs`` twice (read data unknown at 6.27 and 6.41 us).
-  The Verilator suite starts from random two-state values and cannot see it. The
-  cause was not traced.
-- The simulated property run of ``make formal`` (``startup_master`` on ``c_noecho``)
-  trips the RTL's own ``a_detector_fits`` in ``hek_ffe`` at 4.74 ms under the
-  four-state simulator, so that step fails too. None of the bound property files
-  fired. The cause was not traced.
+  ``a_read_known`` in ``hek_regs`` twice (``HEK_COEF_DATA`` read at 6.38 and
+  6.47 us with VALID set and DATA unknown), so that run exits 1 although its
+  verdict is PASSED. The read-write loop of the test writes ``HEK_COEF_SEL`` back
+  to 0, which requests EC tap 0. The EC bank words have no reset and are first
+  written by a correlation pass, so the word captured at 4.86 us is unknown (in
+  silicon it is whatever the flops power up with). The specification does not
+  say what an EC readback returns before the first correlation pass. A fix
+  would clear the EC banks after reset, as the DFE does. It is not made yet.
+  The Verilator suite starts from random two-state values and cannot see it.
 - The lane tail proof checks lane 0 of 24. The two lane proofs take about 80 and
   100 seconds, over the one minute aimed at.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values

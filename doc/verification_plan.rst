@@ -336,9 +336,9 @@ Formal proofs
 test (``startup_master`` on ``c_noecho``) in the simulator named in
 ``tools/README.rst`` with every property file bound in. A task passes only when
 SymbiYosys ends in PASS. A failed or undecided proof, a time-out (180 s a task) or
-a missing tool fails the target. On two jobs the whole target took about three minutes,
-of which the two lane proofs took about 80 and 100 seconds and the simulator run
-about ten seconds.
+a missing tool fails the target. With ``JOBS=3`` the whole target took 1 minute
+49 seconds, of which the two lane proofs took 81 and 97 seconds and the simulator
+run about ten seconds.
 
 Each property file in ``dv/formal`` is bound to its unit and holds every property
 twice: as a clocked ``assert property`` of one expression for the proof, because
@@ -367,7 +367,9 @@ proof assumes it, and the other unit's proof asserts the same thing.
        CONVERGE and DATA the DAC symbol is 0, and a PN symbol is +1 or -1. The slot
        cycle and the attempt control behave as ``hek_ecctl`` assumes: they change
        between slot starts only towards IDLE, QUIET or FAIL, the slot index steps
-       by one, and a phase change at a slot start follows the phase table.
+       by one, and a phase change at a slot start follows the phase table. A slot
+       never ends in its cycle 0, the converter latency changes only in QUIET, and
+       PROBE and CORRELATE never run past their last slot index (95 and 32,862).
      - full size, induction depth 4
    * - ``hek_probe_phases``
      - PROBE ends within 96 slots and CORRELATE within 32,767. A master's QUIET
@@ -382,8 +384,10 @@ proof assumes it, and the other unit's proof asserts the same thing.
        the accumulator. No accumulator takes more than four tree results before it
        starts again. The proof assumes the slot timing and attempt control that
        ``hek_probe_transmit`` proves, including the phase table's arcs at slot
-       starts. Since the lane command became registered, the induction no longer
-       closes, so this task fails (see the known issues).
+       starts. Because the registered lane command plans a pass from the next
+       slot's plan a cycle early, the proof also assumes the last four facts of
+       that row, which keep such a plan right or wrong only towards no pass.
+       Without them the induction finds slots that gain a pass unplanned.
      - full size, induction depth 12
    * - ``hek_lanes_banks``
      - A bank that does not shift keeps its eight words, and a bank that shifts
