@@ -177,7 +177,7 @@ props-sim:
 	  -I$(CURDIR)/dv/c \
 	  $(TB_SRC) $(BIND_SRC) $(DPI_SRC) --top $(TB_TOP) --seed 1 \
 	  +TEST=$(PROPS_TEST) +CABLE=c_noecho +PPM=0 +SEED=1 > $(PROPS_DIR)/$(PROPS_TEST).log 2>&1 \
-	  || { grep -m5 -A1 -E 'ERROR|Error' $(PROPS_DIR)/$(PROPS_TEST).log; exit 1; }
+	  || { grep -m5 -A1 -i 'error' $(PROPS_DIR)/$(PROPS_TEST).log; exit 1; }
 	@grep -q '^VERDICT.*: PASSED' $(PROPS_DIR)/$(PROPS_TEST).log \
 	  || { echo "props-sim: no passing verdict in $(PROPS_DIR)/$(PROPS_TEST).log"; exit 1; }
 	@echo "props-sim: $(PROPS_TEST) passed with every bound property file"
