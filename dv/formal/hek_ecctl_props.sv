@@ -51,6 +51,7 @@ module hek_ecctl_props
 
 `ifdef FORMAL
   logic initial_q = 1'b1;
+  logic reset_q;
   logic slot_end_q;
   logic [3:0] slot_cycle_q;
   hek_ctl_t ctl_q;
@@ -66,6 +67,7 @@ module hek_ecctl_props
 
   always_ff @(posedge clk_i) begin
     initial_q <= 1'b0;
+    reset_q <= !rst_ni;
     slot_end_q <= rst_ni && slot_i.strobe && slot_i.phase;
     slot_cycle_q <= rst_ni ? slot_i.slot_cycle : '1;
     ctl_q <= ctl_i;
@@ -100,13 +102,17 @@ module hek_ecctl_props
       assume (slot_i.slot_cycle == (slot_end_q ? 4'd0
           : (slot_cycle_q == '1 ? slot_cycle_q : slot_cycle_q + 1'b1)));
       assume (slot_i.slot_cycle != '0 || !slot_i.phase);
-      assume (ctl_i.conv_latency == ctl_q.conv_latency || ctl_i.phase == PhQuiet);
       assume (ctl_i.phase != PhProbe || ctl_i.slot_index <= LastProbeSlot);
       assume (ctl_i.phase != PhCorrelate || ctl_i.slot_index <= LastCorrelateSlot);
-      if (!slot_i.slot_start) begin
-        assume (ctl_i.slot_index == ctl_q.slot_index);
-        assume (!ctl_i.attempt_start && !ctl_i.converge_start);
-        assume (ctl_i.phase == ctl_q.phase || ctl_i.phase inside {PhIdle, PhQuiet, PhFail});
+
+      // hek_probe proves these from the second cycle out of reset on
+      if (!reset_q) begin
+        assume (ctl_i.conv_latency == ctl_q.conv_latency || ctl_i.phase == PhQuiet);
+        if (!slot_i.slot_start) begin
+          assume (ctl_i.slot_index == ctl_q.slot_index);
+          assume (!ctl_i.attempt_start && !ctl_i.converge_start);
+          assume (ctl_i.phase == ctl_q.phase || ctl_i.phase inside {PhIdle, PhQuiet, PhFail});
+        end
       end
     end
   end
