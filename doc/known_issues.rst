@@ -84,8 +84,8 @@ Weaknesses
   say what an EC readback returns before the first correlation pass. A fix
   would clear the EC banks after reset, as the DFE does. It is not made yet.
   The Verilator suite starts from random two-state values and cannot see it.
-- The lane tail proof checks lane 0 of 24. The two lane proofs take about 80 and
-  100 seconds, over the one minute aimed at.
+- The lane tail proof checks lane 0 of 24. The two lane proofs take 80 to 110
+  seconds each, over the one minute aimed at.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish. The DFE and timing unit testbenches repeat the same checking and random
