@@ -17,12 +17,38 @@ and reports them without failing.
 
    * - item
      - reason
+   * - ``link2`` on c1000 at +100 and -100 ppm, seed 3
+     - The slave reaches DATA about 5,400 symbols after its probe, but the master's
+       equalizer does not converge (slicer SNR about 9 dB), so its CONVERGE times
+       out and the link is lost. The reference model does the same cycle for cycle,
+       so the fault is in the specified master-mode rule, not in the RTL. The
+       slave's timing loop is still pulling in for about 8,000 symbols after the
+       master's CONVERGE begins and moves the far-end phase at the master by up to
+       half a symbol, so the phase window that closes at m_c + 1024 measures both
+       T/2 phases within 0.5% of each other and picks the tap that suits the
+       settled phase worse. A master-mode hold of 8,192 symbols with the window at
+       its end made link2 pass on c1000 at both offsets (SNR 30.0 dB at the master,
+       30.4 and 30.1 dB at the slave) and kept every sweep point and start order
+       passing, but it made ``strobe_glitch`` end in a phase mismatch between the
+       RTL and the model (BACKOFF expected, QUIET seen, in its extra-strobe stage)
+       and ``strobe_loss`` run past its cycle budget, so it is not in this tree.
+       link2 passes on c300_stub and short, and the phase sweep at 0 ppm passes
+       on every cable.
+   * - ``order_slave_reset`` on c1000
+     - The same master convergence fault makes the master's second attempt time out
+       in CONVERGE, which uses one more retry than specified. The third attempt
+       reaches DATA.
    * - ``probe_init`` on c1000_open (45 dB initial and 55 dB converged ERLE)
-     - The cable model's open 1,000 m line discharges slowly, so about -30 dB of
-       the echo energy falls after the 96-symbol span. The initial ERLE is 23 dB,
-       the residual check fails on every attempt and CONVERGE is never reached.
-       The TDR result on this cable is right (lag 159, +32 LSB). The channel was not
-       changed to meet the target.
+     - The open 1,000 m line discharges slowly, so about -30 dB of the echo energy
+       falls after the 96-symbol span. The initial ERLE is 23.3 dB, the residual
+       check fails on every attempt and CONVERGE is never reached. The TDR result is
+       right (lag 159, +32 LSB). A one-pole tail beyond the span was studied on the
+       double-precision twin (``make twin-tail``) and not built: the buildable form,
+       with its gain taken from the last four taps of each phase, reached 35.7 dB,
+       and a least-squares gain from the cable table, which no gain rule can beat,
+       39.6 dB. The cable table itself stops at 128 symbols, so part of the open
+       line's echo is missing from it. The channel was not changed to meet the
+       target.
 
 Features not built yet
 ----------------------
@@ -33,23 +59,19 @@ Features not built yet
 
    * - feature
      - state
-   * - two PHYs on one line
-     - HOLD, the slave's QUIET states and ``HEK_PEER`` are in the RTL and the
-       reference model, and the link testbench runs two blocks against each other.
    * - plan cover points
-     - Five cover points of ``dv/cov/hek_cover.sv`` are not hit and are listed in
-       ``dv/cov/exclusions.txt``, so ``make coverage`` passes without them. No test
-       clips the ADC during the probe (``c_cause_clip``, ``c_clip_in_probe``), lets
-       CONVERGE or HOLD time out (``c_cause_timeout``), or writes START and STOP
-       together or one over a pending one at the top level (``c_start_and_stop``,
-       ``c_command_replaced``).
+     - Cover points of ``dv/cov/hek_cover.sv`` that no test hits are listed with
+       their reason in ``dv/cov/exclusions.txt``, so ``make coverage`` passes without
+       them (START and STOP in one write, or one over a pending one, at the top
+       level, and a CONVERGE or HOLD timeout).
    * - proofs not done
      - The phase bounds of LOAD, BACKOFF and HOLD are not proved. BACKOFF's and
        HOLD's are checked in simulation. The lane accumulators are checked in
        simulation only, because their proof did not end within five minutes.
-   * - layout and equivalence
-     - ``make pnr`` is a stub that fails, and no equivalence check is run. The
-       synthesized netlist has not been simulated.
+   * - gate-level tests beyond reset
+     - Synthesis drops the slicer fields q, d and data from hek_dfe's port because no
+       unit reads them, so the testbench's slicer stream cannot be compared on the
+       netlist and only ``reset_apb`` and ``retries`` run on it.
 
 Weaknesses
 ----------
@@ -57,36 +79,55 @@ Weaknesses
 - The unit testbenches were written by the designers of their units from the
   specification. Their expected values are independent code, but not an
   independent reading. The top-level tests and the reference model are.
-- The cell area is 96.0% of the limit by ``make synth``, against the plan's
-  estimate of about 87.6%. hek_ecctl (7,519), hek_dfe (11,439) and hek_ffe (8,612)
-  are over their shares, and the timing loop added about 540.
-- Setup slack is met only by the synthesis estimate with wires and clock tree
-  (+0.05 ns). With ideal clocks and wires priced by fan-out it is -2.2 ns, on a
-  path from hek_probe's slot index into the lane banks. Timing is not closed until
-  the layout flow runs.
-- The converged ERLE on the short and c_tail cables (56.6 and 55.5 dB) is within
-  2 dB of the target, and only seed 7 is in the suite.
+- The cell area is 94.4% of the limit by ``make synth``, against the plan's
+  estimate of about 87.6%. It went from 97,034 to 94,416 NAND2 in this round, with
+  HOLD, the slave's QUIET, the master-mode main tap and the lane command stage
+  added, paid for by the lane ALU and tree, the Gardner product on the FFE
+  multipliers and up to 32 bits behind one clock gate.
+- Synthesis aims at 85% of the period. At the full period it gives spare time back
+  for area until its own layout estimate is just met, and the slack with ideal
+  clocks then moved by up to 1 ns between runs of nearly the same RTL.
+- The layout carries about 6,700 hold delay cells, because the clock uncertainty of
+  0.2 ns in the constraints also applies to hold. The constraint was not changed.
+- The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
+  the target, and on short 56.6 to 56.9 dB.
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.
 - ``make test`` runs in Verilator. The same testbench builds in the simulator named
   in ``tools/README.rst`` with ``SIM=poppy``, which was run for single tests only.
-- ``make mutants`` builds one unit testbench per mutant and reruns three
-  equivalence proofs, about ten minutes on eight cores and far longer on two. The
-  whole CI run took about 15 minutes on eight cores, over its ten-minute aim.
-- Under the four-state simulator, ``reset_apb`` with seed 1 trips the RTL's own
-  ``a_read_known`` in ``hek_regs`` twice (``HEK_COEF_DATA`` read at 6.38 and
-  6.47 us with VALID set and DATA unknown), so that run exits 1 although its
-  verdict is PASSED. The read-write loop of the test writes ``HEK_COEF_SEL`` back
-  to 0, which requests EC tap 0. The EC bank words have no reset and are first
-  written by a correlation pass, so the word captured at 4.86 us is unknown (in
-  silicon it is whatever the flops power up with). The specification does not
-  say what an EC readback returns before the first correlation pass. A fix
-  would clear the EC banks after reset, as the DFE does. It is not made yet.
-  The Verilator suite starts from random two-state values and cannot see it.
-- The lane tail proof checks lane 0 of 24. The two lane proofs take 80 to 110
-  seconds each, over the one minute aimed at.
+- Coverage is measured on the single-instance testbench only. The link testbench's
+  tests are not in it.
+- The single-instance tests end HOLD after two loud blocks of the channel's
+  far-end source (``PEER_BLOCKS`` = 2). The full count of 548 runs only in the link
+  testbench.
+- The single-instance testbench's stand-in for a master's probe cannot follow a
+  START in DATA or a quick STOP and START in slave mode, so ``retrain_slave`` and
+  ``link_all`` drive the far end themselves.
+- In slave mode a pair cut short by an extra strobe reaches the timing loop about
+  four cycles later than usual, so its step could go out one slot late. This comes
+  only after a spacing violation, which ends the attempt, and no test reaches it.
+- An EC_FREEZE or gear write that completes in slot cycle 7 or 8 takes effect one
+  update later than the cycle after the write, because the lane command is built
+  a cycle ahead.
+- ``make mutants`` builds one unit testbench per mutant and reruns two equivalence
+  proofs, about ten minutes on eight cores. With the link tests, coverage and the
+  proofs, a CI run takes about 40 minutes on eight cores, over its half-hour aim.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
-  finish. The DFE and timing unit testbenches repeat the same checking and random
-  number helpers, which could be shared.
+  finish.
+- The DFE and timing unit testbenches repeat the same checking and random number
+  helpers, which could be shared.
+- Under the four-state simulator, ``reset_apb`` with seed 1 trips the RTL's own
+  ``a_read_known`` in ``hek_regs`` twice, so that run exits 1 although its
+  verdict is PASSED. The test writes ``HEK_COEF_SEL`` back to 0, which requests EC
+  tap 0 before any correlation pass has written the bank words, which have no
+  reset, so the captured word is unknown (in silicon, whatever the flops power up
+  with). The specification does not say what an EC readback returns before the
+  first correlation pass. Clearing the EC banks after reset, as the DFE does,
+  would fix it and is not made yet. The Verilator suite starts from random
+  two-state values and cannot see it.
+- The lane tail proof checks lane 0 of 24, and the two lane proofs take 80 to 110
+  seconds each, over the one minute aimed at.
+- The phase of the far end printed by ``link2`` is taken at the end of the test,
+  after a failing end has left DATA, so for a failing run it can be stale.
