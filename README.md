@@ -30,6 +30,11 @@ clock and is written in SystemVerilog for IHP SG13G2.
   programmable start lag.
 - Startup phase machine with quiet-window energy detect, residual check, timeouts,
   LFSR backoff and retries, START, STOP and retrain.
+- Two of these blocks link with each other: the master probes first and waits
+  silent in HOLD while the slave probes, and the slave arms only on the master's
+  probe.
+- In master mode the FFE main tap moves to the stronger T/2 phase at the end of the
+  equalizer's hold.
 - Slave-mode timing recovery with a Gardner detector on the equalizer input and a
   second-order loop, 64 phase steps per symbol.
 - Strobe spacing checks on every gap and pair, strobe-loss detection.
@@ -48,8 +53,13 @@ The interface specification is `doc/interface.rst`, the register header
 | `make elab` | elaboration check for latches, loops and undriven nets |
 | `make synth` | synthesis for IHP SG13G2, area and slack report |
 | `make mutants` | the planted test bugs of `dv/mutants` |
+| `make model-test`, `make line-test` | directed checks of the reference model, self-test of the two-ended line |
 | `make coverage` | the suite on a coverage build, at least 90% of RTL lines and branches, and the plan's cover points |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, then their properties in one simulated test |
+| `make pnr` | synthesis, then layout of the whole design for IHP SG13G2 and its sign-off check (not in CI) |
+| `make eq` | equivalence of the routed netlist with the RTL (not in CI) |
+| `make gls` | the synthesized netlist from X through reset, and one top-level test on it (not in CI) |
+| `make twin-tail`, `make twin-master`, `make twin-timing` | studies on the double-precision twin: echo tail, master-mode phase sweep, timing detectors |
 
 The tools behind each step and their versions are listed in `tools/README.rst`.
 The cable tables in `dv/tests/cases` are written by `dv/scripts/gen_cables.py`
@@ -63,17 +73,27 @@ register defaults unless the test sets a field. The cable models are those of
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | 96,016 NAND2 (96.0%) | `make synth` |
-| setup slack at 75 MHz, slow corner | not negative | +0.05 ns by the synthesis estimate, -2.2 ns with ideal clocks | `make synth` |
+| cell area | at most 100,000 NAND2 | 94,416 NAND2 (94.4%) | `make synth` |
+| setup slack at 75 MHz, slow corner, before layout | not negative | +0.43 ns with ideal clocks and wires by fan-out, +2.02 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
-| initial ERLE, far end silent | at least 45 dB | c1000 72.5, c300_stub 77.7, short 69.3, c_tail 64.5, c1000_open 23.3 dB | `make test TEST=probe_init CABLE=... SEED=7` |
-| ERLE after 50,000 symbols of LMS, far end on | at least 55 dB | c1000 61.1, c300_stub 60.7, short 56.6, c_tail 55.5 dB, c1000_open not reached | `make test TEST=probe_init CABLE=... SEED=7` |
-| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 7,360, 30.0 dB, 0 errors in 200,077 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
-| slave mode, c1000 -100 ppm | as above | DATA after 8,410, 29.7 dB, 0 errors in 200,058 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
-| slave mode, c300_stub +100 ppm | as above | DATA after 5,700, 34.0 dB, 0 errors in 200,057 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
-| RTL line coverage over the suite | at least 90% | 97.1% (869 of 895) | `make coverage` |
-| RTL branch coverage over the suite | at least 90% | 91.2% (498 of 546) | `make coverage` |
+| initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 72.5 (72.5, 72.6), c300_stub 77.7 (75.4, 78.0), short 69.3 (70.3, 70.6), c_tail 64.5 (64.2, 64.6), c1000_open 23.3 dB | `make test TEST=probe_init CABLE=... SEED=...` |
+| ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.3 (59.4, 60.3), c300_stub 60.6 (59.4, 60.7), short 56.8 (56.6, 56.9), c_tail 55.7 (55.9, 55.3) dB, c1000_open not reached | `make test TEST=probe_init CABLE=... SEED=...` |
+| initial ERLE with a 0.37 LSB offset and an echo 20 dB below full scale | at least 45 dB | 71.1 dB | `make test TEST=dc_fraction CABLE=c1000 SEED=23` |
+| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 5,401, 29.9 dB, 0 errors in 200,056 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
+| slave mode, c1000 -100 ppm | as above | DATA after 6,491, 30.0 dB, 0 errors in 200,071 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
+| slave mode, c300_stub +100 ppm | as above | DATA after 5,263, 34.1 dB, 0 errors in 200,057 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 5,844, SNR 34.5 dB (master 34.8 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, short -100 ppm | as above | slave DATA after 5,909, SNR 36.2 dB (master 34.9 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
+| two blocks, c1000 +100 and -100 ppm | as above | missed: the slave reaches DATA, the master's CONVERGE times out (known issues) | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3` |
+| master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points | `make test` (lines `sweep2_0` to `sweep2_7`) |
+| RTL line and branch coverage over the single-instance suite | at least 90% each | 97.6% of lines (897 of 919), 92.2% of branches (509 of 552) | `make coverage` |
 | formal proofs | every one passes | 8 of 8 tasks, and the bound properties hold in the simulated run | `make formal` |
+| layout of the whole design (35,008 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 46,554 cells, 834,301 um2, 67.3% of a 1,325,460 um2 die | `make pnr` |
+| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.09 ns slow, +4.28 ns fast | `make pnr` |
+| hold slack after layout | not negative at the slow and fast corners | +0.19 ns slow, +0.08 ns fast | `make pnr` |
+| routed netlist against the RTL | equivalent | equivalent | `make eq` |
+| synthesized netlist from X through reset | every output known | 0 errors in 22,019 cycles | `make gls` |
+| synthesized netlist, one top-level test | passes | `reset_apb` (c_noecho, seed 1) passed | `make gls` |
 
 The ERLE is measured against the channel's true echo and includes the error of the
 DC loop. Its initial figure is taken over the first 256 filter pairs after the load.
