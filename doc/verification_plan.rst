@@ -305,29 +305,29 @@ target.
      - 97.9% (188 of 192)
      - 88.2% (60 of 68)
    * - ``hek_ecctl``
-     - 99.1% (115 of 116)
-     - 89.1% (98 of 110)
+     - 99.1% (111 of 112)
+     - 89.3% (100 of 112)
    * - ``hek_ffe``
-     - 100.0% (110 of 110)
+     - 98.4% (121 of 123)
      - 94.2% (81 of 86)
    * - ``hek_lanes``
      - 100.0% (8 of 8)
      - 100.0% (18 of 18)
    * - ``hek_probe``
      - 93.8% (137 of 146)
-     - 93.0% (106 of 114)
+     - 94.7% (108 of 114)
    * - ``hek_regs``
      - 98.9% (184 of 186)
      - 100.0% (14 of 14)
    * - ``hek_rxfront``
-     - 100.0% (72 of 72)
-     - 88.0% (81 of 92)
+     - 100.0% (75 of 75)
+     - 87.2% (75 of 86)
    * - ``hek_timing``
-     - 84.6% (55 of 65)
-     - 90.9% (40 of 44)
+     - 94.8% (73 of 77)
+     - 98.1% (53 of 54)
    * - all units
-     - 97.1% (869 of 895)
-     - 91.2% (498 of 546)
+     - 97.6% (897 of 919)
+     - 92.2% (509 of 552)
 
 Formal proofs
 -------------
