@@ -79,8 +79,8 @@ Weaknesses
 - The unit testbenches were written by the designers of their units from the
   specification. Their expected values are independent code, but not an
   independent reading. The top-level tests and the reference model are.
-- The cell area is 94.4% of the limit by ``make synth``, against the plan's
-  estimate of about 87.6%. It went from 97,034 to 94,416 NAND2 in this round, with
+- The cell area is 94.3% of the limit by ``make synth``, against the plan's
+  estimate of about 87.6%. It went from 97,034 to 94,279 NAND2 in this round, with
   HOLD, the slave's QUIET, the master-mode main tap and the lane command stage
   added, paid for by the lane ALU and tree, the Gardner product on the FFE
   multipliers and up to 32 bits behind one clock gate.

@@ -73,8 +73,8 @@ register defaults unless the test sets a field. The cable models are those of
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | 94,416 NAND2 (94.4%) | `make synth` |
-| setup slack at 75 MHz, slow corner, before layout | not negative | +0.43 ns with ideal clocks and wires by fan-out, +2.02 ns by the synthesis estimate | `make synth` |
+| cell area | at most 100,000 NAND2 | 94,279 NAND2 (94.3%) | `make synth` |
+| setup slack at 75 MHz, slow corner, before layout | not negative | +0.04 ns with ideal clocks and wires by fan-out, +2.02 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 72.5 (72.5, 72.6), c300_stub 77.7 (75.4, 78.0), short 69.3 (70.3, 70.6), c_tail 64.5 (64.2, 64.6), c1000_open 23.3 dB | `make test TEST=probe_init CABLE=... SEED=...` |
 | ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.3 (59.4, 60.3), c300_stub 60.6 (59.4, 60.7), short 56.8 (56.6, 56.9), c_tail 55.7 (55.9, 55.3) dB, c1000_open not reached | `make test TEST=probe_init CABLE=... SEED=...` |
@@ -88,9 +88,9 @@ register defaults unless the test sets a field. The cable models are those of
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | RTL line and branch coverage over the single-instance suite | at least 90% each | 97.6% of lines (897 of 919), 92.2% of branches (509 of 552) | `make coverage` |
 | formal proofs | every one passes | 8 of 8 tasks, and the bound properties hold in the simulated run | `make formal` |
-| layout of the whole design (35,008 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 46,554 cells, 834,301 um2, 67.3% of a 1,325,460 um2 die | `make pnr` |
-| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.09 ns slow, +4.28 ns fast | `make pnr` |
-| hold slack after layout | not negative at the slow and fast corners | +0.19 ns slow, +0.08 ns fast | `make pnr` |
+| layout of the whole design (34,865 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 46,643 cells, 835,655 um2, 67.4% of a 1,323,580 um2 die | `make pnr` |
+| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +2.82 ns slow, +4.18 ns fast | `make pnr` |
+| hold slack after layout | not negative at the slow and fast corners | +0.26 ns slow, +0.08 ns fast | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent | `make eq` |
 | synthesized netlist from X through reset | every output known | 0 errors in 22,019 cycles | `make gls` |
 | synthesized netlist, one top-level test | passes | `reset_apb` (c_noecho, seed 1) passed | `make gls` |
