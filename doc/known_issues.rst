@@ -112,7 +112,7 @@ Weaknesses
   a cycle ahead.
 - ``make mutants`` builds one unit testbench per mutant and reruns two equivalence
   proofs, about ten minutes on eight cores. With the link tests, coverage and the
-  proofs, a CI run takes about 40 minutes on eight cores, over its half-hour aim.
+  proofs, a CI run took 32.5 minutes on eight cores, over its half-hour aim.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish.
