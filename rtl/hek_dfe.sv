@@ -40,7 +40,6 @@ module hek_dfe
   localparam int unsigned WrapWord = BankDepth - unsigned'(UpdateLead);
 
   localparam int unsigned SumWidth = 22;
-  localparam int unsigned HoldSymbols = 1024;
   localparam int signed SumBound = NumDfeTaps * (2 ** (DfeWordWidth - 1));
   localparam int unsigned QuotientShift = 4;
   localparam int unsigned StepWidth = 9;
@@ -330,7 +329,7 @@ module hek_dfe
   // A frozen pass, and one driven by an error of the hold at the start, uses the largest
   // shift, whose step is zero.
 
-  assign lms_hold = ffe_age_i <= GearAgeWidth'(HoldSymbols + 1);
+  assign lms_hold = ffe_age_i <= GearAgeWidth'(EqHoldSymbols + 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

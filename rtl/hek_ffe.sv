@@ -28,7 +28,6 @@ module hek_ffe
   localparam int unsigned HeadWidth = $clog2(BankWords);
   localparam int unsigned TapIndexWidth = $clog2(NumFfeTaps);
   localparam int unsigned LmsLag = 2;
-  localparam int unsigned HoldSymbols = 1024;
   localparam int unsigned DetectorShift = 4;
   localparam int unsigned AgeLowWidth = $clog2(ActivityWindow);
   localparam int unsigned DetectorWidth = $bits(hek_detector_t) - 3;
@@ -169,7 +168,7 @@ module hek_ffe
 
   assign lms_age   = age_q - GearAgeWidth'(LmsLag);
   // the errors of the first 1024 symbols leave the taps alone
-  assign lms_hold  = age_q < GearAgeWidth'(HoldSymbols + LmsLag);
+  assign lms_hold  = age_q < GearAgeWidth'(EqHoldSymbols + LmsLag);
   assign head_next = head_q + HeadWidth'(rotate);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
