@@ -465,24 +465,32 @@ Main tap in master mode
 In master mode (``ROLE`` = 0) nothing moves the sampling phase, so the far end's
 pulse can peak anywhere between two T/2 samples, and a main tap on the weaker phase
 can leave the eye closed. The FFE therefore measures both phases over the last 256
-pairs of the equalizer's hold and moves the main tap to the stronger one:
+pairs of the master's equalizer hold of 8,192 symbols and moves the main tap to the
+stronger one:
 
-    A_p = sum over n = m_c + 768 .. m_c + 1023 of abs(r[n][p])     (20-bit unsigned)
+    A_p = sum over n = m_c + 7,936 .. m_c + 8,191 of abs(r[n][p])     (20-bit unsigned)
 
 With M the ``FFE_MAIN`` read at m_c, the main tap's phase is p_M = 1 - (M mod 2). If
 A_(1 - p_M) > A_(p_M), the taps are reloaded as a unit tap at M' = M + 1 (M - 1 when
 M is 15), else at M' = M, that is f[M'] = 2^18 and every other tap 0. z[m] for
-m >= m_c + 1024 uses the reloaded taps. A tie keeps M. In both modes the FFE and
-DFE skip every update driven by err[k] with k - m_c < 1024 (below), so nothing has
-adapted before the reload. For example, with M = 3 (phase 0), A_0 = 80,000 and
-A_1 = 124,000, z[m_c + 1024] uses f[4] = 2^18 on the phase-1 samples r[m - 2][1].
+m >= m_c + 8,192 uses the reloaded taps. A tie keeps M. In master mode the FFE and
+DFE skip every update driven by err[k] with k - m_c < 8,192 (in slave mode 1,024,
+below), so nothing has adapted before the reload. For example, with M = 3 (phase 0),
+A_0 = 80,000 and A_1 = 124,000, z[m_c + 8,192] uses f[4] = 2^18 on the phase-1
+samples r[m - 2][1].
 
-The window is 256 pairs because 64 pairs picked the wrong phase on some seeds of
-the 1,000 m cable in the double-precision twin. It closes the hold rather than
-opening it, because the far end is a slave whose timing loop pulls in during the
-master's first few hundred CONVERGE symbols and moves the phase being measured,
-and because starting the equalizer before the AGC has settled converged
-unreliably.
+The far end is a slave whose TX is timed by its own recovered clock. Until its
+timing loop has pulled in the frequency offset, the far end's phase at the master
+keeps moving, by up to 10^-4 symbol per symbol at 100 ppm. On the 1,000 m cable
+with the default loop gains this lasted about 8,000 symbols, and a window that
+closed a 1,024-symbol hold picked the weaker phase, after which the master's
+equalizer never converged (slicer SNR near 9 dB). The window therefore closes a hold
+of 8,192 symbols. It is 256 pairs because 64 pairs picked the wrong phase on some
+seeds of the 1,000 m cable in the double-precision twin. The gear ages still count
+from m_c, so with the default gears the master adapts in gear 2 only. Firmware
+that wants the larger steps in master mode sets gear durations that reach past
+8,192 symbols.
+
 In slave mode the timing loop moves the sampling instant instead, and the main
 tap stays at M.
 
@@ -509,9 +517,9 @@ slot m + 2. integ and pacc are cleared at the first CONVERGE slot, and the loop
 holds them while it does not run. With the default ``KI_SHIFT`` of 13 the
 integrator covers about 240 ppm.
 
-In both modes the FFE and DFE skip every update driven by err[k] with
-k - m_c < 1024. In slave mode this lets the loop settle before the equalizer
-adapts. Without this hold,
+In slave mode the FFE and DFE skip every update driven by err[k] with
+k - m_c < 1,024 (8,192 in master mode, above). This lets the loop settle before the
+equalizer adapts. Without this hold,
 the FFE can rebuild a delayed pulse faster than the loop moves, and the loop loses
 its reference. The gear ages still count from m_c.
 
