@@ -75,17 +75,28 @@ $(LINE_TEST): dv/c/test/line_test.c dv/c/hek_line.c dv/c/hek_channel.c $(DPI_HDR
 	@mkdir -p $(dir $@)
 	$(DPI_CC) $(DPI_CFLAGS) dv/c/test/line_test.c dv/c/hek_line.c dv/c/hek_channel.c -lm -o $@
 
-.PHONY: test test-build test-build2 line-test
+.PHONY: test test-build test-build2 line-test dpi
+dpi: $(DPI_OBJ)
 test-build: $(SIM_BIN)
 test-build2: $(TB2_BIN)
 line-test: $(LINE_TEST)
 	$(LINE_TEST) dv/tests/cases
 
+# The suite runs its longest tests first. Their seconds come from the last run in
+# $(SIM_DIR)/logs, and on a clean tree from dv/tests/suite_times.txt, which this
+# target writes from the last complete run.
+SUITE_TIMES := dv/tests/suite_times.txt
+.PHONY: suite-times
+suite-times:
+	@test -s $(SIM_DIR)/logs/times.txt || { echo "no times of a finished suite in $(SIM_DIR)/logs"; exit 1; }
+	{ echo "# seconds per suite line of a run of make test, written by make suite-times"; \
+	  cat $(SIM_DIR)/logs/times.txt; } > $(SUITE_TIMES)
+
 ifeq ($(SIM),verilator)
 ifeq ($(TEST),)
 test: $(SIM_BIN) $(if $(SUITE_LINK_TESTS),$(TB2_BIN))
 	LINK_BINARY=$(TB2_BIN) LINK_TESTS='$(TB2_TEST_REGEX)' \
-	  dv/scripts/run_suite.sh $(SIM_BIN) dv/tests/suite.txt $(SIM_DIR)/logs $(JOBS)
+	  dv/scripts/run_suite.sh $(SIM_BIN) dv/tests/suite.txt $(SIM_DIR)/logs $(JOBS) $(SUITE_TIMES)
 else
 test: $(TEST_BIN)
 	$(TEST_BIN) $(TB_ARGS) +verilator+seed+$(SEED) +verilator+rand+reset+2
@@ -96,13 +107,23 @@ test:
 	$(SIM_RUN_$(SIM))
 endif
 
-# unit testbenches: make unit, or make unit GROUP=ec (groups of dv/scripts/run_unit.sh)
+# unit testbenches: make unit, or make unit GROUP=ec (groups of dv/scripts/run_unit.sh);
+# make -j5 unit builds the groups side by side
 UNIT_GROUPS := probe ec front dfe regs
 .PHONY: unit mutants
-unit:
-	@for group in $(if $(GROUP),$(GROUP),$(UNIT_GROUPS)); do \
-	  dv/scripts/run_unit.sh $$group rtl $(BUILD)/unit/$$group || exit 1; \
-	done
+unit: $(addprefix unit-,$(if $(GROUP),$(GROUP),$(UNIT_GROUPS)))
+unit-%:
+	dv/scripts/run_unit.sh $* rtl $(BUILD)/unit/$*
+
+# A mutant's testbench differs from the clean one in a single unit, so most of its C++
+# comes out of the compiler cache when one is installed. The flags let the cache take
+# the precompiled header that the builds use.
+ifneq ($(shell command -v ccache),)
+unit-% mutants: export OBJCACHE := ccache
+unit-% mutants: export CCACHE_DIR := $(abspath $(BUILD)/ccache)
+unit-% mutants: export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+unit-% mutants: export USER_CPPFLAGS := -fpch-preprocess
+endif
 
 # the planted test bugs of dv/mutants, each against the test in its row
 mutants:
