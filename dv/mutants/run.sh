@@ -7,24 +7,6 @@ root=$(cd "$here/../.." && pwd)
 build=$(mkdir -p "$1" && cd "$1" && pwd)
 jobs=${2:-2}
 
-run_one() {
-  local id=$1 test=$2
-  local dir="$build/$id"
-  rm -rf "$dir" && mkdir -p "$dir"
-  python3 "$here/mutate.py" apply "$id" "$dir/rtl" || { echo "$id GONE"; return; }
-  "$root/dv/scripts/run_unit.sh" "${test#unit:}" "$dir/rtl" "$dir/build" > "$dir/log" 2>&1
-  case $? in
-    0) echo "$id SURVIVED" ;;
-    1) echo "$id KILLED" ;;
-    *) echo "$id NOBUILD" ;;
-  esac
-}
-export -f run_one
-export here root build jobs
-
-awk -F'\t' 'NR > 1 { print $1, $8 }' "$here/mutants.tsv" |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | sort > "$build/results"
-
 # a survivor is excused by a proof of equivalence named in its last column (proof:FILE,
 # run here and required to pass) or by a written waiver (waived:REASON, at most two)
 excuse() {
@@ -41,13 +23,34 @@ excuse() {
   esac
 }
 
+run_one() {
+  local id=$1 test=$2
+  local dir="$build/$id"
+  rm -rf "$dir" && mkdir -p "$dir"
+  python3 "$here/mutate.py" apply "$id" "$dir/rtl" || { echo "$id GONE"; return; }
+  "$root/dv/scripts/run_unit.sh" "${test#unit:}" "$dir/rtl" "$dir/build" > "$dir/log" 2>&1
+  case $? in
+    0)
+      echo "$id SURVIVED"
+      # the proof runs here, beside the other mutants' builds
+      excuse "$id" && touch "$dir/excused" ;;
+    1) echo "$id KILLED" ;;
+    *) echo "$id NOBUILD" ;;
+  esac
+}
+export -f excuse run_one
+export here root build jobs
+
+awk -F'\t' 'NR > 1 { print $1, $8 }' "$here/mutants.tsv" |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | sort > "$build/results"
+
 waivers=$(awk -F'\t' 'NR > 1 && $9 ~ /^waived:/' "$here/mutants.tsv" | wc -l)
 [ "$waivers" -le 2 ] || { echo "more than two mutants waived"; exit 1; }
 killed=0 bad=0
 while read -r id verdict; do
   if [ "$verdict" = KILLED ]; then
     killed=$((killed + 1))
-  elif [ "$verdict" = SURVIVED ] && excuse "$id"; then
+  elif [ "$verdict" = SURVIVED ] && [ -e "$build/$id/excused" ]; then
     echo "$id survived, excused: $(awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$here/mutants.tsv")"
   else
     echo "$id $verdict"
