@@ -41,7 +41,9 @@ run_one() {
 export -f excuse run_one
 export here root build jobs
 
-awk -F'\t' 'NR > 1 { print $1, $8 }' "$here/mutants.tsv" |
+# rows excused by a proof go first, because their proof runs after the build
+awk -F'\t' 'NR > 1 { print ($9 ~ /^proof:/ ? 0 : 1), $1, $8 }' "$here/mutants.tsv" |
+  sort -s -k1,1n | cut -d' ' -f2- |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | sort > "$build/results"
 
 waivers=$(awk -F'\t' 'NR > 1 && $9 ~ /^waived:/' "$here/mutants.tsv" | wc -l)
