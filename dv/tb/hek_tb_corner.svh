@@ -560,10 +560,248 @@ task automatic test_pcs_order();
   require_streams("pcs_order", '{STxReq, SDac, SStep});
 endtask
 
+// the phase changes logged since mark must be exactly these
+function automatic void expect_phases(string where, int mark, hek_phase_e expected[$]);
+  string seen;
+  bit same;
+  seen = "";
+  for (int i = mark; i < phase_log.size(); i++) seen = {seen, $sformatf(" %0d", phase_log[i])};
+  same = phase_log.size() - mark == expected.size();
+  foreach (expected[i]) begin
+    if (same && phase_log[mark+i] != int'(expected[i])) same = 1'b0;
+  end
+  tb_check(same, $sformatf("%s: phase changes%s, expected %p", where, seen, expected));
+endfunction
+
+// start cycles of the latest slots
+longint slot_start_log  [$];
+longint slot_start_seen;
+
+always @(negedge clk) begin : slot_start_monitor
+  if (rst_n && slot_valid && slot_now != slot_start_seen) begin
+    slot_start_log.push_back(cycle - 1);
+    if (slot_start_log.size() > 16) void'(slot_start_log.pop_front());
+  end
+  slot_start_seen = slot_now;
+end
+
+function automatic longint first_slot_start_from(longint earliest);
+  foreach (slot_start_log[i]) begin
+    if (slot_start_log[i] >= earliest) return slot_start_log[i];
+  end
+  return -1;
+endfunction
+
+// A command takes effect at the first slot start two or more cycles after its
+// write, or 12 cycles after it when no slot starts before then.
+task automatic expect_command_entry(string where, int mark, longint write_cycle);
+  longint expected_cycle;
+  if (phase_log.size() <= mark) return;
+  expected_cycle = strobes_on ? first_slot_start_from(write_cycle + 2) : write_cycle + 12;
+  tb_check(phase_log_cycle[mark] == expected_cycle, $sformatf(
+           "%s: phase %0d from cycle %0d, expected from cycle %0d after the write in cycle %0d",
+           where,
+           phase_log[mark],
+           phase_log_cycle[mark],
+           expected_cycle,
+           write_cycle
+           ));
+endtask
+
+// Two HEK_TRAIN writes back to back, completing three cycles apart. With strobes
+// running they complete in slot cycles 4 and 7 of one slot, so the first is still
+// pending when the second lands.
+task automatic train_pair(input logic [31:0] first, input logic [31:0] second,
+                          output longint second_cycle);
+  longint first_cycle;
+  longint first_slot;
+  if (strobes_on) begin
+    do @(negedge clk); while (slot_cycle != 1 || apb_busy);
+  end
+  apb_max_gap = 0;
+  apb_write(addr_train, first);
+  first_cycle = last_write_cycle;
+  first_slot  = slot_now;
+  apb_write(addr_train, second);
+  second_cycle = last_write_cycle;
+  apb_max_gap  = 3;
+  tb_check(second_cycle - first_cycle == 3, $sformatf(
+           "the two writes completed %0d cycles apart", second_cycle - first_cycle));
+  tb_check(slot_now == first_slot, "a slot started between the two writes");
+endtask
+
+// 9. START and STOP in one write, and a command written over a pending one
+task automatic test_train_commands();
+  int mark;
+  longint write_cycle;
+  logic [31:0] value;
+  corner_begin(200_000, 1'b0);
+  wait_slots(20);
+
+  // START replaced by STOP never takes effect, so RETRIES_LEFT keeps its reset value
+  mark = phase_log.size();
+  train_pair(TrainStart | (2 << TrainRetriesShift), TrainStop | (1 << TrainRetriesShift),
+             write_cycle);
+  wait_slots(4);
+  expect_phases("START replaced by STOP", mark, '{});
+  expect_status("START replaced by STOP", int'(PhIdle), int'(CauseNone), 0);
+
+  // STOP replaced by START
+  mark = phase_log.size();
+  train_pair(TrainStop | (1 << TrainRetriesShift), TrainStart | (2 << TrainRetriesShift),
+             write_cycle);
+  wait_slots(4);
+  expect_phases("STOP replaced by START", mark, '{PhQuiet});
+  expect_command_entry("STOP replaced by START", mark, write_cycle);
+  expect_status("STOP replaced by START", int'(PhQuiet), int'(CauseNone), 2);
+
+  // START and STOP together in QUIET: STOP wins and the retry count is not reloaded
+  wait_slots(longint'(rng_range(5, 100)));
+  repeat (rng_range(0, 9)) @(posedge clk);
+  mark = phase_log.size();
+  apb_write(addr_train, TrainStart | TrainStop | (1 << TrainRetriesShift));
+  write_cycle = last_write_cycle;
+  wait_slots(4);
+  expect_phases("START and STOP in QUIET", mark, '{PhIdle});
+  expect_command_entry("START and STOP in QUIET", mark, write_cycle);
+  expect_status("START and STOP in QUIET", int'(PhIdle), int'(CauseNone), 2);
+  apb_read(addr_train, value);
+  tb_check(value == (1 << TrainRetriesShift), $sformatf(
+           "HEK_TRAIN reads 0x%08x after START and STOP with RETRIES 1", value));
+
+  // the same three cases with the strobes stopped, where no slot starts
+  strobes_on = 1'b0;
+  repeat (40) @(posedge clk);
+  mark = phase_log.size();
+  train_pair(TrainStart | (3 << TrainRetriesShift), TrainStop | (1 << TrainRetriesShift),
+             write_cycle);
+  repeat (40) @(posedge clk);
+  expect_phases("START replaced by STOP without strobes", mark, '{});
+  expect_status("START replaced by STOP without strobes", int'(PhIdle), int'(CauseNone), 2);
+
+  // QUIET without strobes fails with STROBE_LOSS, then START and STOP leave FAIL for IDLE
+  mark = phase_log.size();
+  train_pair(TrainStop | (1 << TrainRetriesShift), TrainStart | (3 << TrainRetriesShift),
+             write_cycle);
+  repeat (60) @(posedge clk);
+  expect_phases("STOP replaced by START without strobes", mark, '{PhQuiet, PhFail});
+  expect_command_entry("STOP replaced by START without strobes", mark, write_cycle);
+  expect_status("QUIET without strobes", int'(PhFail), int'(CauseStrobeLoss), 3);
+  mark = phase_log.size();
+  apb_write(addr_train, TrainStart | TrainStop | (3 << TrainRetriesShift));
+  write_cycle = last_write_cycle;
+  repeat (40) @(posedge clk);
+  expect_phases("START and STOP in FAIL without strobes", mark, '{PhIdle});
+  expect_command_entry("START and STOP in FAIL without strobes", mark, write_cycle);
+  expect_status("START and STOP in FAIL without strobes", int'(PhIdle), int'(CauseStrobeLoss), 3);
+  strobes_on = 1'b1;
+  wait_slots(20);
+  $display("train_commands: %0d phase changes, %0d APB reads compared with the model",
+           phase_log.size(), read_checks);
+  require_streams("train_commands", '{SPhase, SDac});
+endtask
+
+// An attempt that fails with TIMEOUT in HOLD or CONVERGE, its phase changes logged
+// from mark on. The interrupts are cleared in HOLD, and mark moves past the failure.
+task automatic expect_timeout(input string where, inout int mark, input hek_phase_e timed_out,
+                              input longint timeout_slots, input hek_phase_e after,
+                              input int retries_left, output bit reached);
+  hek_phase_e phases[$];
+  logic [31:0] value;
+  int phase;
+  int retries;
+  int cause;
+  longint slots;
+  int unsigned events;
+  wait_phase(PhHold, 500_000, reached);
+  tb_check(reached, $sformatf("%s: HOLD not reached", where));
+  if (!reached) return;
+  clear_irqs();
+  if (timed_out == PhConverge) begin
+    wait_phase(PhConverge, 100_000, reached);
+    tb_check(reached, $sformatf("%s: CONVERGE not reached", where));
+    if (!reached) return;
+  end
+  wait_phase(after, 11 * timeout_slots + 100, reached);
+  tb_check(reached, $sformatf("%s: phase %0d not reached", where, after));
+  if (!reached) return;
+  repeat (2) @(negedge clk);
+
+  // phases, the length of the phase that timed out, status and interrupts
+  phases = '{PhQuiet, PhProbe, PhCorrelate, PhLoad, PhHold};
+  if (timed_out == PhConverge) phases.push_back(PhConverge);
+  phases.push_back(after);
+  expect_phases(where, mark, phases);
+  slots = entry_slot[after] - entry_slot[timed_out];
+  tb_check(slots == (timeout_slots > 0 ? timeout_slots : 1), $sformatf(
+           "%s: phase %0d lasted %0d slots", where, timed_out, slots));
+  read_status(phase, retries, cause);
+  tb_check(cause == int'(CauseTimeout), $sformatf("%s: cause %0d", where, cause));
+  tb_check(retries == retries_left, $sformatf(
+           "%s: retries left %0d, expected %0d", where, retries, retries_left));
+  if (after == PhFail) tb_check(phase == int'(PhFail), $sformatf("%s: phase %0d", where, phase));
+  apb_read(addr_irq_status, value);
+  events = 1 << IrqAttemptFailed;
+  if (after == PhFail) events |= 1 << IrqFailed;
+  tb_check(value[7:0] == events[7:0], $sformatf(
+           "%s: interrupt status 0x%02x, expected 0x%02x", where, value[7:0], events[7:0]));
+  tb_check(irq, $sformatf("%s: irq_o low", where));
+  $display("%s: phase %0d timed out after %0d slots, then phase %0d, cause %0d, %0d retries left",
+           where, timed_out, slots, after, cause, retries);
+  mark += phases.size();
+endtask
+
+// 10. a master in HOLD whose slave never answers: BACKOFF without using a retry
+localparam logic [31:0] PeerTimeoutOne = 32'h0002_1002;
+localparam logic [31:0] PeerTimeoutZero = 32'h0002_0002;
+
+task automatic test_hold_timeout();
+  bit reached;
+  int mark;
+  corner_begin(1_100_000, 1'b0);
+  far_follows_link = 1'b0;
+  apb_write(addr_peer, PeerTimeoutOne);
+  mark = phase_log.size();
+  train_start(0);
+  expect_timeout("hold_timeout PEER_TIMEOUT 1", mark, PhHold, 1024, PhBackoff, 0, reached);
+  if (!reached) return;
+
+  // the next attempt follows the backoff, and a timeout of 0 ends HOLD at its first slot start
+  apb_write(addr_peer, PeerTimeoutZero);
+  expect_timeout("hold_timeout PEER_TIMEOUT 0", mark, PhHold, 0, PhBackoff, 0, reached);
+  if (!reached) return;
+  train_stop();
+  wait_phase(PhIdle, 200, reached);
+  tb_check(reached, "STOP did not enter IDLE");
+  require_streams("hold_timeout", '{SPhase, SDac, SResid});
+endtask
+
+// 11. CONVERGE times out when no symbol is good: BACKOFF with a retry, then FAIL
+task automatic test_converge_timeout();
+  bit reached;
+  int mark;
+  corner_begin(1_100_000, 1'b0);
+  // DATA_THR 0, as mse is never below it
+  apb_write(addr_mse_thr, 32'h4000_0000);
+  apb_write(addr_converge, 32'h0040_0A01);
+  mark = phase_log.size();
+  train_start(1);
+  expect_timeout("converge_timeout CONV_TIMEOUT 1", mark, PhConverge, 1024, PhBackoff, 0, reached);
+  if (!reached) return;
+
+  apb_write(addr_converge, 32'h0040_0A00);
+  expect_timeout("converge_timeout CONV_TIMEOUT 0", mark, PhConverge, 0, PhFail, 0, reached);
+  if (!reached) return;
+  train_stop();
+  wait_phase(PhIdle, 200, reached);
+  tb_check(reached, "STOP did not enter IDLE");
+  require_streams("converge_timeout", '{SPhase, SDac, STxReq, SResid, SEqIn, SFfe, SSlicer});
+endtask
+
 function automatic bit is_corner_test(string name);
   case (name)
     "far_mid_probe", "clip_probe", "dc_fraction", "step_in_lms", "retrain_slave", "reset_phases",
-        "link_all", "pcs_order":
+        "link_all", "pcs_order", "train_commands", "hold_timeout", "converge_timeout":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -579,6 +817,9 @@ task automatic run_corner_test(string name);
     "reset_phases": test_reset_phases();
     "link_all": test_link_all();
     "pcs_order": test_pcs_order();
+    "train_commands": test_train_commands();
+    "hold_timeout": test_hold_timeout();
+    "converge_timeout": test_converge_timeout();
     default: tb_error($sformatf("unknown corner test %s", name));
   endcase
 endtask
