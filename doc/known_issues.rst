@@ -59,11 +59,6 @@ Features not built yet
 
    * - feature
      - state
-   * - plan cover points
-     - Three cover points of ``dv/cov/hek_cover.sv`` that no test hits are listed
-       with their reason in ``dv/cov/exclusions.txt``, so ``make coverage`` passes
-       without them: START and STOP in one write, and one over a pending one, at the
-       top level, and a CONVERGE or HOLD timeout.
    * - proofs not done
      - The phase bounds of LOAD, BACKOFF and HOLD are not proved. BACKOFF's and
        HOLD's are checked in simulation. The lane accumulators are checked in

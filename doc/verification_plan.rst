@@ -217,6 +217,21 @@ testbench like the others.
      - DATA on every cable in both modes with no symbol errors
    * - ``pcs_order``
      - every PCS symbol reaches the DAC once and in order at +100 and -100 ppm
+   * - ``train_commands``
+     - START and STOP in one write, and a START or STOP written over a pending
+       one, with strobes running and with them stopped. STOP must win, a replaced
+       command must leave no trace in the phase or RETRIES_LEFT, and the command
+       that stays must take effect at the slot start or cycle the specification
+       gives
+   * - ``hold_timeout``
+     - a master whose far end stays silent times out in HOLD after
+       ``PEER_TIMEOUT`` * 1,024 slots, and after one slot for a timeout of 0. Each
+       time it goes to BACKOFF with cause TIMEOUT and ATTEMPT_FAILED, and RETRIES_LEFT
+       stays at 0
+   * - ``converge_timeout``
+     - with ``DATA_THR`` at 0 no symbol is good, so CONVERGE times out after
+       ``CONV_TIMEOUT`` * 1,024 slots and uses the last retry. The next attempt,
+       with a timeout of 0, leaves CONVERGE after one slot for FAIL with FAILED set
 
 Two blocks on one line
 ----------------------
@@ -275,8 +290,8 @@ Exclusions and cover points that are still waiting for a test are listed with th
 reason in ``dv/cov/exclusions.txt``. A line or branch may be excluded only when it
 cannot be reached, and none is. Two of the lines that were not reached cannot be:
 the ``default`` arms of the write decode and of the readback bank select in
-``hek_regs``, whose other arms already take every value that gets there. Five plan
-cover points wait for a test, and the known issues list them.
+``hek_regs``, whose other arms already take every value that gets there. No plan
+cover point waits for a test.
 
 The plan cover points are in ``dv/cov/hek_cover.sv``, bound into ``hek_top``:
 
@@ -291,6 +306,12 @@ The plan cover points are in ``dv/cov/hek_cover.sv``, bound into ``hek_top``:
 - readback of each bank and a readback request in DATA,
 - DATA reached in master and in slave mode, the PCS code 2'b10, an APB access in
   the first cycle after reset and an error response.
+
+Most points are reached on the way by the tests above. Three need tests of their
+own. ``train_commands`` hits START and STOP in one write (``c_start_and_stop``) and
+a command written over a pending one (``c_command_replaced``). The TIMEOUT cause
+(``c_cause_timeout``) is hit by ``hold_timeout`` in HOLD and by
+``converge_timeout`` in CONVERGE.
 
 The units' own ``HEK_COVER`` points are reported beside them but do not fail the
 target.
