@@ -395,7 +395,10 @@ The EC, FFE and DFE each have three gears in a register, each eight bits
 {DUR[3:0], SHIFT[3:0]}. For a pair or symbol m of CONVERGE or DATA, with m_c the
 first CONVERGE slot, gear 0 applies while m - m_c < 2^DUR0, then gear 1 while
 m - m_c < 2^DUR0 + 2^DUR1, then gear 2 for good (the age counters saturate). Every LMS update uses the gear of
-the pair whose error drives it. Pairs of LOAD use the residual check shift
+the pair whose error drives it. In master mode the FFE and DFE gears count from
+m_c + 7,168 instead, so that they start at the same point after the equalizer hold
+as in slave mode (the EC gears still count from m_c). Updates of the hold are
+skipped whatever their gear. Pairs of LOAD use the residual check shift
 ``CHECK_SHIFT`` for the EC.
 
 Equalizer and slicer
@@ -404,7 +407,7 @@ Equalizer and slicer
 The equalizer runs on the pairs of CONVERGE and DATA. At the first CONVERGE slot
 m_c the FFE taps become a unit main tap (f[``FFE_MAIN``] = 2^18, all others 0), the
 DFE taps and the decision history become 0, the FFE sample history becomes 0, the
-MSE becomes 2^20 - 1 and the activity window and hold counters restart. Symbols are
+MSE becomes 2^20 - 1 and the activity window and good-symbol counters restart. Symbols are
 numbered like pairs, and r[n][p], d[n] and err[n] are taken as 0 for n < m_c.
 
 When the phase leaves CONVERGE or DATA, the updates still owed are dropped, not
@@ -482,14 +485,15 @@ samples r[m - 2][1].
 The far end is a slave whose TX is timed by its own recovered clock. Until its
 timing loop has pulled in the frequency offset, the far end's phase at the master
 keeps moving, by up to 10^-4 symbol per symbol at 100 ppm. On the 1,000 m cable
-with the default loop gains this lasted about 8,000 symbols, and a window that
-closed a 1,024-symbol hold picked the weaker phase, after which the master's
-equalizer never converged (slicer SNR near 9 dB). The window therefore closes a hold
-of 8,192 symbols. It is 256 pairs because 64 pairs picked the wrong phase on some
-seeds of the 1,000 m cable in the double-precision twin. The gear ages still count
-from m_c, so with the default gears the master adapts in gear 2 only. Firmware
-that wants the larger steps in master mode sets gear durations that reach past
-8,192 symbols.
+at 100 ppm a window that closed a 1,024-symbol hold picked the weaker phase, after
+which the master's equalizer never converged (slicer SNR near 9 dB). The window
+therefore closes a hold of 8,192 symbols. The slave has heard the master for
+7,936 - 2d symbols when the window opens (d the one-way delay, 7,856 on 1,000 m),
+and with the default loop gains its phase error decays with a time constant of
+about 2,100 symbols, so a few hundredths of a symbol of motion remain by then. It is 256 pairs because 64 pairs picked the wrong phase on some
+seeds of the 1,000 m cable in the double-precision twin. The master's FFE and DFE
+gears count from m_c + 7,168 (see Gears), so that the master adapts with the same
+schedule after its hold as a slave does.
 
 In slave mode the timing loop moves the sampling instant instead, and the main
 tap stays at M.
@@ -521,7 +525,7 @@ In slave mode the FFE and DFE skip every update driven by err[k] with
 k - m_c < 1,024 (8,192 in master mode, above). This lets the loop settle before the
 equalizer adapts. Without this hold,
 the FFE can rebuild a delayed pulse faster than the loop moves, and the loop loses
-its reference. The gear ages still count from m_c.
+its reference. In slave mode the gear ages count from m_c.
 
 A write of ``HEK_STEP`` requests one manual step in either mode, which is issued in
 slot cycle 2 of the first slot that starts at least two cycles after the write
@@ -670,7 +674,9 @@ sides, the settings of the two ends must satisfy these relations. d is the one-w
 cable delay in symbols (at most 40 for 1,000 m). L, ``SETTLE_EXP``, ``SLAVE_QUIET``
 and ``QUIET_TIMEOUT`` are the slave's settings in the first four rows, ``WIDTH``,
 ``UNIT``, ``QUIET_BLOCKS``, ``PEER_BLOCKS`` and ``PEER_TIMEOUT`` the master's, and in
-the last row L and ``SETTLE_EXP`` are the master's.
+the fifth row L and ``SETTLE_EXP`` are the master's. In the last three rows
+``KP_SHIFT``, ``KI_SHIFT`` and ``QUIET_TIMEOUT`` are the slave's and ``CONV_TIMEOUT``
+the master's.
 
 .. list-table::
    :header-rows: 1
@@ -696,6 +702,17 @@ the last row L and ``SETTLE_EXP`` are the master's.
      - an armed slave's timer, restarted when its run began, outlasts the master's
        probe and the slave's own quiet window
      - 65,536 > 37,117
+   * - ``KP_SHIFT`` <= 3
+     - the slave's loop has settled when the master's phase window opens, 7,936 - 2d
+       symbols after the master's first CONVERGE symbol reaches it
+     - 3 <= 3
+   * - 2^(1 - ``KI_SHIFT``) * 10^6 >= 100
+     - the slave's integrator covers the 100 ppm offset (in ppm)
+     - 244 >= 100
+   * - 1,024 * ``QUIET_TIMEOUT`` > 1,024 * ``CONV_TIMEOUT`` + 64 + 2d
+     - a slave that restarts while the master is still in CONVERGE waits in
+       SEEK_QUIET until that CONVERGE times out
+     - 65,536 > 49,296
 
 These orders then converge:
 
@@ -719,6 +736,10 @@ These orders then converge:
   ``LINK_DOWN`` with START. A slave whose START comes after the master's quiet
   window has ended sees no quiet-to-loud change, and the master's HOLD times out
   once, without using a retry, as above.
+- A retrain, reset or link loss of the slave while the master is still in
+  CONVERGE: CONVERGE has no link-loss rule, so the master waits for its CONVERGE
+  timeout and uses one retry. The slave waits in SEEK_QUIET until the master falls
+  silent and arms on the master's next probe.
 
 A slave that reaches CONVERGE waits for the master's first symbols for
 64 * ``PEER_BLOCKS`` minus its own probe time plus 2d, under about 200 symbols with
@@ -741,7 +762,12 @@ CONVERGE and DATA
 ~~~~~~~~~~~~~~~~~
 
 For each symbol m of a CONVERGE pair, the symbol is good when mse (after m) is below
-``DATA_THR`` and the latest completed activity window was active. A hold counter
+``DATA_THR``, the latest completed activity window was active, and m is past the
+equalizer hold (m - m_c >= 1,024 in slave mode, 8,192 in master mode). DATA can
+therefore begin no earlier than slot m_c + 8,192 + 2^``HOLD_EXP`` + 2 in master
+mode. Without the last condition a master whose unit main tap already gives a low
+mse would pass decisions from an equalizer that does not adapt yet, and its reload
+would fall inside DATA. A good-symbol counter
 counts consecutive good symbols and restarts at 0 on a bad one. When it reaches
 2^``HOLD_EXP``, DATA begins at slot m + 3.
 
