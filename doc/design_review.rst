@@ -12,6 +12,15 @@ The last column names the test or run that covers the case. A test that is not
 yet in the suite, or that is in it as a listed known failure, says so, and the
 known issues carry the same line.
 
+Rows H1 to H8 come from a review of the master's equalizer hold of 8,192 symbols
+in the specification, which replaces the fix of row T9. They were worked through
+by number against the specification's loop equations, phase rules and register
+defaults, with the reference model and the double-precision twin read and run
+but no RTL read. These rows are open. Their fixes are proposals that neither the
+specification nor the tree carries yet. In them d is the one-way cable delay
+(40 symbols for 1,000 m) and the far end is a slave at 100 ppm unless a row says
+otherwise.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 8 30 18
@@ -279,3 +288,139 @@ known issues carry the same line.
      - The window is the last 256 pairs of the 1,024-symbol hold, and the reload
        applies from z[m_c + 1024].
      - master-mode phase sweep of the two-instance testbench
+   * - H1
+     - The specification now gives the master an equalizer hold of 8,192 symbols
+       with the phase window at m_c + 7,936 to m_c + 8,191, but the reference model
+       still holds for 1,024 symbols and derives the window from that, and the known
+       issues say the RTL does the same. Every master-mode test compares the RTL
+       with the model, so the suite passes against the rule that was replaced. When
+       the longer hold was tried, ``strobe_glitch`` ended in a phase mismatch
+       between the RTL and the model and ``strobe_loss`` ran past its cycle
+       budget, and the known issues give no cause for the mismatch.
+     - major
+     - Open. The model and the RTL should take the new hold in one change, and
+       the ``strobe_glitch`` mismatch must be explained before it lands.
+     - no test in this tree. ``link2`` on c1000 stays a listed known failure.
+   * - H2
+     - ``make twin-master``, which row S3 cites, no longer measures anything. Its
+       far-end source starts at CONVERGE, but a master waits in HOLD for a loud
+       block first, so every attempt times out in HOLD. All 40 rows read "no" for
+       DATA and the target still exits 0. Its window is also the first 256 pairs of
+       CONVERGE with the reload at m_c + 256, which is neither the old rule nor the
+       new one.
+     - major
+     - Open. The study should start the source at HOLD entry with ``PEER_BLOCKS``
+       at 2, as the single-instance tests do, take the window from the last 256
+       pairs of the hold, and fail the target when a row has no DATA.
+     - ``make twin-master`` (exits 0 with every row failed)
+   * - H3
+     - The window opens when the slave has heard the master for 7,936 - 2d
+       symbols (7,856 on 1,000 m), whatever ``PEER_BLOCKS`` is, and the
+       specification says that the slave's pull-in lasts about 8,000. From the
+       loop equations the envelope of the slave's phase error decays with a time
+       constant of 2^(21 + ``KP_SHIFT``) / Kd symbols, where Kd is the detector's
+       slope in u per symbol (about 7,900 on c1000 at an ``AGC_TARGET`` of 500,
+       from the cable table's far response). That is 2,130 symbols at the default
+       ``KP_SHIFT`` of 3, and a mean-field run of the loop equations with that
+       detector curve (not in the tree) leaves at most 0.04 symbol of phase motion
+       when the window opens. At a ``KP_SHIFT`` of 4 it
+       leaves 0.12 symbol and at 5 up to 0.35 symbol, which is the motion that made
+       the old window pick the weaker phase. ``KI_SHIFT`` mostly changes the
+       damping (0.49 at 13, 0.69 at 14), but at 15 the integrator covers only
+       61 ppm and the loop carries the rest on its proportional path. A slave that
+       is still moving makes the master's CONVERGE time out (cause ``TIMEOUT``, one
+       retry), and the slave, which is in DATA by then, sees link loss and
+       ``LINK_DOWN``.
+     - moderate
+     - Open. We propose two rows in the settings for two PHYs: a slave
+       ``KP_SHIFT`` of at most 3, so that its loop has settled when the master's
+       window opens, and a slave ``KI_SHIFT`` of at most 14, so that its
+       integrator covers 100 ppm (2^(1 - ``KI_SHIFT``) * 10^6 ppm, 122 at 14).
+       We also propose the link phase sweep at +100 and -100 ppm on c1000. The
+       estimate ignores the slave's AGC, which is still climbing in the first
+       blocks, and the detector's self-noise.
+     - ``link2`` on c1000 at +100 and -100 ppm covers one cable delay. The phase
+       sweep runs at 0 ppm only, where the slave has no offset to pull in, so no
+       test covers the window at 100 ppm across the far-end phase.
+   * - H4
+     - A master can reach DATA during its hold. The MSE falls from 2^20 - 1 below
+       ``DATA_THR`` in 352 symbols at the earliest, and the first activity window
+       ends at m_c + 255, so DATA can begin at slot m_c + 1,377 with the unit tap
+       at M and no DFE. With the default ``AGC_TARGET`` the twin never met the DATA
+       rule inside the hold on any of the 40 points of row H6. At an
+       ``AGC_TARGET`` of 300 it met the rule 1,491 to 1,599 symbols after m_c on
+       short and c_noecho, and at 350 after 2,726 to 4,052 symbols. The twin's
+       own rule puts the unit tap on the stronger phase at m_c + 256, so a master
+       that keeps M until m_c + 8,192 gets there less often. The master then
+       passes decisions from an equalizer that does not adapt while the slave's
+       phase still moves, and the reload at m_c + 8,192 changes the main tap
+       inside DATA, which can end in link loss.
+     - moderate
+     - Open. We propose that in master mode a symbol m with m - m_c < 8,192 is
+       never good, so DATA begins at slot m_c + 8,192 + 2^``HOLD_EXP`` + 2 at the
+       earliest.
+     - no test. The twin figures come from ``build/twin/twin_study`` (built by
+       ``make twin-master``) run by hand with the far end started at HOLD entry
+       and ``PEER_BLOCKS`` at 2.
+   * - H5
+     - The slave is in DATA from about m_c + 3,100 of the master, and the master
+       now reaches DATA at m_c + 12,100 to 27,400 on the twin, so for 9,000 to
+       24,000 symbols the slave is in DATA and the master in CONVERGE (up to
+       about 7,000 with the 1,024-symbol hold). CONVERGE has no link-loss test, so a
+       slave retrain, reset or link loss in that span is not seen as link loss,
+       as the retrain case of the settings assumes. The master waits for its
+       CONVERGE timeout (49,152 slots) and uses a retry, and the slave waits in
+       SEEK_QUIET for about 46,100 slots after a retrain at m_c + 3,100, under its
+       QUIET timeout of 65,536, then arms on the master's next probe. A slave that
+       restarts at the master's m_c waits 1,024 * ``CONV_TIMEOUT`` + d slots, so a
+       master ``CONV_TIMEOUT`` above 63 ends that wait with ``BUSY``.
+     - moderate
+     - Open. We propose that the start orders list this case and that the
+       settings gain the relation 1,024 * ``QUIET_TIMEOUT`` (slave) >
+       1,024 * ``CONV_TIMEOUT`` (master) + 64 + 2d (65,536 > 49,296 with the
+       defaults).
+     - no test. ``order_retrain_slave`` retrains only once both ends are in DATA.
+   * - H6
+     - With the default gears the master adapts in gear 2 only, and its time to
+       DATA on the twin at 0 ppm went from m_c + 2,989 to 10,150 with the
+       1,024-symbol hold to m_c + 12,146 to 27,413 with 8,192. The slowest points
+       are c1000 at far-end phases 0.375 and 0.875, which use 56% of the default
+       CONVERGE timeout. Counted from its own probe end, the master reaches DATA
+       after about 2,079 + 64 * (``SLAVE_QUIET`` + ``PEER_BLOCKS``) + 27,413 =
+       66,600 symbols there.
+     - minor
+     - Open. With ``FFE_GEAR`` and ``DFE_GEAR`` at 0x06D4D2, which put the
+       gear-1 step on the 8,192 symbols after the hold, the same c1000 points
+       reached DATA at m_c + 14,773 and 15,681. We propose that the specification
+       gives this setting as its example, or that the master's FFE and DFE gear
+       ages count from the end of its hold.
+     - no test. Twin runs by hand as in row H4, seed 1, eight far-end phases on
+       five cables.
+   * - H7
+     - "Hold" now names three things: the HOLD phase, the equalizer hold of
+       1,024 or 8,192 symbols, and the good-symbol count of ``HOLD_EXP`` ("DATA
+       after the hold window" in the phase table). The equalizer section's "hold
+       counters restart" reads as either.
+     - minor
+     - Open. We propose "equalizer hold" for the update hold everywhere, and
+       "good-symbol count" for the count that ``HOLD_EXP`` ends.
+     - none, a text fix
+   * - H8
+     - Row T5 says that gear 0 covers exactly the held symbols, and row T9 that the
+       window closes the 1,024-symbol hold. In master mode both now read wrong,
+       because gears 0 and 1 (to m_c + 5,120) fall inside the 8,192-symbol hold.
+     - minor
+     - This review's rows record the change. T5 and T9 still describe slave mode
+       and the rule as it was when they were written.
+     - none, a text fix
+
+The review also checked cases that held. The master transmits the PCS symbols
+throughout CONVERGE, and its TX does not depend on its equalizer, so the reload at
+m_c + 8,192 leaves the slave's DATA untouched. With ``PEER_BLOCKS`` at its least
+legal value of 547 (35,008 >= 35,004 for L = 1), the silent stretch at the start
+of the slave's CONVERGE is 64 symbols shorter, and the time the slave hears the
+master before the window opens stays 7,936 - 2d. The window now falls after the
+64 AGC blocks end at m_c + 4,096, so both phases are measured at the final gain,
+and A_p reaches at most 256 * 2,048 = 524,288, which fits in its 20 bits. In the
+specification and the verification plan, every other 1,024 is the residual check's
+16 blocks or a timeout unit, and the old window's 768 appears nowhere else.
