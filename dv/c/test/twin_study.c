@@ -28,6 +28,8 @@
 #define MAX_OPTIONS 16
 #define SWEEP_SETTLE 256
 #define SWEEP_SYMBOLS 4096
+#define BLOCK_PAIRS 64
+#define STAND_IN_BLOCKS 520
 
 enum study { STUDY_PROBE_INIT, STUDY_MASTER, STUDY_SLAVE };
 
@@ -80,6 +82,7 @@ static struct {
   int x[X_RING];
   int latency;
 
+  long long quiet_slot;
   long long probe_slot;
   long long filter_slot;
   long long converge_slot;
@@ -469,6 +472,17 @@ static void on_slicer(long long n, long long d, long long err) {
 }
 
 static void on_phase(long long slot, int phase) {
+  /* A slave probes only after a master's, so in slave mode the far end stands in
+     for one from the third block of the first QUIET, for a little more than the
+     slave's run of 512 blocks, and then stays silent until CONVERGE. */
+  if (opt.study == STUDY_SLAVE && phase == HEK_PHASE_QUIET && sim.quiet_slot < 0) sim.quiet_slot = slot;
+  if (sim.quiet_slot >= 0 && slot == sim.quiet_slot + 2 * BLOCK_PAIRS) {
+    hek_chan_config("far_start", (double)(sim.cycle / CYCLES_PER_SYMBOL + 1));
+  }
+  if (sim.quiet_slot >= 0 && slot == sim.quiet_slot + (2 + STAND_IN_BLOCKS) * BLOCK_PAIRS) {
+    hek_chan_config("far_stop", (double)(sim.cycle / CYCLES_PER_SYMBOL + 1));
+  }
+
   if (phase == HEK_PHASE_PROBE && sim.phase != HEK_PHASE_PROBE && sim.probe_slot < 0) {
     sim.probe_slot = slot;
     sim.latency = (int)HEK_GET(opt.ctrl, HEK_CTRL_CONV_LATENCY);
@@ -484,6 +498,7 @@ static void on_phase(long long slot, int phase) {
   }
   if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) {
     sim.converge_slot = slot;
+    hek_chan_config("far_stop", -1.0);
     hek_chan_config("far_start", (double)sim.cycle / CYCLES_PER_SYMBOL);
     if (opt.follow_twin && opt.study != STUDY_PROBE_INIT) sim.end_slot = slot + 100000 + opt.symbols;
     if (opt.study == STUDY_PROBE_INIT) {
@@ -912,6 +927,7 @@ int main(int argc, char **argv) {
   memset(&sim, 0, sizeof(sim));
   sim.rng = 0x9E3779B97F4A7C15ULL ^ (uint64_t)(uint32_t)opt.seed * 0x100000001B3ULL;
   if (sim.rng == 0) sim.rng = 1;
+  sim.quiet_slot = -1;
   sim.probe_slot = -1;
   sim.filter_slot = -1;
   sim.converge_slot = -1;
