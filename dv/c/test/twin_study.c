@@ -28,8 +28,13 @@
 #define MAX_OPTIONS 16
 #define SWEEP_SETTLE 256
 #define SWEEP_SYMBOLS 4096
+#define SETTLE_STEPS 2
 #define BLOCK_PAIRS 64
 #define STAND_IN_BLOCKS 520
+#define FINAL_SYMBOLS 4096
+#define MAIN_WINDOW_FIRST 7936
+#define MAIN_WINDOW_LAST 8191
+#define AFTER_WINDOW_LAST 16384
 
 enum study { STUDY_PROBE_INIT, STUDY_MASTER, STUDY_SLAVE };
 
@@ -60,6 +65,7 @@ static struct {
   long long main_hold;
   int twin_steps_only;
   long long eq_hold;
+  long long horizon;
   char chan_key[MAX_OPTIONS][32];
   double chan_value[MAX_OPTIONS];
   int chan_count;
@@ -135,6 +141,10 @@ static struct {
   double ffe_max[16];
   double ffe_start[16];
 
+  /* net phase steps at each symbol from the first CONVERGE slot */
+  int *steps_log;
+  long long steps_count;
+
   /* far-end response at our sampling instants, by symbol lag and phase */
   double pulse[PULSE_LAGS][2];
   long long pulse_samples[2];
@@ -160,7 +170,7 @@ static void usage(void) {
           "  [--loop 0|1] [--symmetric PAIRS] [--hold N] [--trace N] [--pulse 0|1] [--cases DIR]\n"
           "  [--timing KEY=VALUE]... [--chan KEY=VALUE]... [--eq-hold N] [--sweep N] [--follow model|twin]\n"
           "  [--main-rule off|spec|earlier|restart] [--main-pairs N] [--main-hold N]\n"
-          "  [--steps both|twin]\n"
+          "  [--steps both|twin] [--horizon N]\n"
           "REG is a register name (EC_GEAR, FFE_GEAR, CTRL, ...) or a byte offset.\n");
   exit(2);
 }
@@ -282,6 +292,9 @@ static void parse_options(int argc, char **argv) {
       opt.option_key[opt.option_count][length] = '\0';
       opt.option_value[opt.option_count] = strtod(equal + 1, NULL);
       opt.option_count++;
+    } else if (strcmp(argv[i], "--horizon") == 0) {
+      opt.horizon = atoll(value);
+      if (opt.horizon < 0 || opt.horizon > MAX_SYMBOLS) usage();
     } else if (strcmp(argv[i], "--eq-hold") == 0) {
       opt.eq_hold = atoll(value);
     } else if (strcmp(argv[i], "--chan") == 0) {
@@ -467,6 +480,8 @@ static void on_slicer(long long n, long long d, long long err) {
   sim.d_twin[i] = (signed char)d_twin;
   sim.e_twin[i] = (float)(q_twin - SLICER_LEVEL * d_twin);
   sim.last_symbol = n;
+  sim.steps_log[i] = hek_chan_pi_steps();
+  if (i >= sim.steps_count) sim.steps_count = i + 1;
   twin_data_criterion(n, d_twin, sim.e_twin[i]);
   track_measure(n);
 }
@@ -523,6 +538,7 @@ static void on_phase(long long slot, int phase) {
     sim.done = 1;
   }
   if (sim.end_slot >= 0 && slot >= sim.end_slot) sim.done = 1;
+  if (opt.horizon > 0 && sim.converge_slot >= 0 && slot >= sim.converge_slot + opt.horizon) sim.done = 1;
   if (sim.probe_slot >= 0 && sim.converge_slot < 0 && slot > sim.probe_slot + CONVERGE_LIMIT) {
     sim.done = 1;
   }
@@ -711,6 +727,11 @@ static void print_command(int argc, char **argv) {
   printf("\n");
 }
 
+/* Sampling phase against the far end's symbols in steps (1/64 symbol), i
+   symbols after the first CONVERGE slot: the drift of the offset plus the net
+   steps. */
+static double loop_phase(long long i, int steps) { return steps + opt.ppm * 1e-6 * 64.0 * (double)i; }
+
 static void trace_line(void) {
   long long slot = hek_model_slot();
   double integ = 0.0;
@@ -720,8 +741,9 @@ static void trace_line(void) {
   int main_tap = (int)HEK_GET(opt.ctrl, HEK_CTRL_FFE_MAIN);
   int i;
   hek_twin_timing_state(&integ, &pacc, &later, &earlier);
-  printf("trace slot %lld phase %d mse %d twin_mse %.0f main %d pi %d (+%lld -%lld) integ %.0f ffe", slot,
-         hek_model_phase(), hek_model_mse(), hek_twin_mse(), hek_twin_main_tap(), hek_chan_pi_steps(), later, earlier, integ);
+  printf("trace slot %lld phase %d mse %d twin_mse %.0f main %d pi %d (+%lld -%lld) integ %.0f loop_phase %.1f ffe",
+         slot, hek_model_phase(), hek_model_mse(), hek_twin_mse(), hek_twin_main_tap(), hek_chan_pi_steps(), later,
+         earlier, integ, loop_phase(slot - sim.converge_slot, hek_chan_pi_steps()));
   for (i = main_tap - 2; i <= main_tap + 2; i++) {
     if (i >= 0 && i < 16) printf(" %+.4f/%+.4f", hek_model_ffe_tap(i) / 262144.0, hek_twin_ffe_tap(i));
   }
@@ -910,6 +932,59 @@ static void report(void) {
   }
 }
 
+/* Pull-in of the slave's loop against the phase it ends at, and how far the
+   phase moves in the master's main-tap window and in the 8,192 symbols after
+   it. The final phase is the mean over the last FINAL_SYMBOLS of the run, so
+   the run must end well after the loop has settled. */
+static void print_pull_in(void) {
+  long long count = sim.steps_count;
+  long long settled = 0;
+  double final = 0.0;
+  double window_mean = 0.0;
+  double window_low = 1e9;
+  double window_high = -1e9;
+  double excursion = 0.0;
+  double window_net;
+  double after_net;
+  long long i;
+  if (opt.study != STUDY_SLAVE || sim.converge_slot < 0) return;
+  if (count <= AFTER_WINDOW_LAST || count < 2 * FINAL_SYMBOLS) {
+    printf("PULLIN %s ppm %+.0f ki %u kp %u seed %d too few symbols (%lld)\n", opt.cable_name, opt.ppm,
+           HEK_GET(read_reg(HEK_TIMING), HEK_TIMING_KI_SHIFT), HEK_GET(read_reg(HEK_TIMING), HEK_TIMING_KP_SHIFT),
+           opt.seed, count);
+    return;
+  }
+
+  for (i = count - FINAL_SYMBOLS; i < count; i++) final += loop_phase(i, sim.steps_log[i]);
+  final /= FINAL_SYMBOLS;
+  for (i = 0; i < count; i++) {
+    if (fabs(loop_phase(i, sim.steps_log[i]) - final) > SETTLE_STEPS) settled = i + 1;
+  }
+  if (settled > count - FINAL_SYMBOLS) settled = -1;
+
+  for (i = MAIN_WINDOW_FIRST; i <= MAIN_WINDOW_LAST; i++) {
+    double phase = loop_phase(i, sim.steps_log[i]);
+    window_mean += phase;
+    if (phase < window_low) window_low = phase;
+    if (phase > window_high) window_high = phase;
+  }
+  window_mean /= MAIN_WINDOW_LAST - MAIN_WINDOW_FIRST + 1;
+  for (i = MAIN_WINDOW_LAST + 1; i <= AFTER_WINDOW_LAST; i++) {
+    double away = loop_phase(i, sim.steps_log[i]) - window_mean;
+    if (fabs(away) > fabs(excursion)) excursion = away;
+  }
+
+  window_net = loop_phase(MAIN_WINDOW_LAST, sim.steps_log[MAIN_WINDOW_LAST]) -
+               loop_phase(MAIN_WINDOW_FIRST, sim.steps_log[MAIN_WINDOW_FIRST]);
+  after_net = loop_phase(AFTER_WINDOW_LAST, sim.steps_log[AFTER_WINDOW_LAST]) -
+              loop_phase(MAIN_WINDOW_LAST + 1, sim.steps_log[MAIN_WINDOW_LAST + 1]);
+  printf("PULLIN %s ppm %+.0f ki %u kp %u seed %d settled_at %lld final %.1f window_net %+.1f window_span %.1f"
+         " after_net %+.1f after_excursion %+.1f symbols %lld\n",
+         opt.cable_name, opt.ppm, HEK_GET(read_reg(HEK_TIMING), HEK_TIMING_KI_SHIFT),
+         HEK_GET(read_reg(HEK_TIMING), HEK_TIMING_KP_SHIFT), opt.seed, settled, final, window_net,
+         window_high - window_low, after_net, excursion, count);
+}
+
 int main(int argc, char **argv) {
   int i;
   long long next_trace;
@@ -941,7 +1016,8 @@ int main(int argc, char **argv) {
   sim.d_twin = calloc(MAX_SYMBOLS, 1);
   sim.e_model = calloc(MAX_SYMBOLS, sizeof(float));
   sim.e_twin = calloc(MAX_SYMBOLS, sizeof(float));
-  if (!sim.d_model || !sim.d_twin || !sim.e_model || !sim.e_twin) {
+  sim.steps_log = calloc(MAX_SYMBOLS, sizeof(int));
+  if (!sim.d_model || !sim.d_twin || !sim.e_model || !sim.e_twin || !sim.steps_log) {
     fprintf(stderr, "twin_study: out of memory\n");
     return 1;
   }
@@ -982,5 +1058,6 @@ int main(int argc, char **argv) {
   }
   report();
   print_pulse();
+  print_pull_in();
   return 0;
 }
