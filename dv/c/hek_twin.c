@@ -54,7 +54,24 @@ static struct hek_twin twin;
    the others are study variants. */
 static int main_rule = HEK_TWIN_MAIN_SPEC;
 static long long main_pairs = HEK_TWIN_MAIN_PAIRS;
-static long long main_hold = 1024;
+static long long main_hold = HEK_TWIN_MASTER_HOLD;
+
+/* master-mode hold in symbols from m_c, and the window's first pair */
+static long long master_hold(void) {
+  if (main_rule == HEK_TWIN_MAIN_OFF) return 0;
+  return main_hold < 0 ? main_pairs : main_hold;
+}
+
+static long long window_first(void) {
+  long long first = master_hold() - main_pairs;
+  return first < 0 ? 0 : first;
+}
+
+/* the master's FFE and DFE gears start this many symbols after m_c */
+static long long master_gear_offset(void) {
+  long long offset = master_hold() - HEK_EQ_HOLD;
+  return offset < 0 ? 0 : offset;
+}
 
 /* Recursive echo tail beyond the span, a study option (off unless configured).
    Tap limits of the gain rule in Q.8 units: 1/4 LSB and 32 LSB. */
@@ -178,19 +195,17 @@ static void on_slot_start(struct hek_model *m, void *user) {
     double error = t->err_ring[ring(k)];
     int sign = error > 0.0 ? 1 : (error < 0.0 ? -1 : 0);
     long long age = k - t->age_first;
-    /* the slave-mode hold of the specification, as in the model, and the
-       master-mode hold until the main tap is placed */
-    int held = m->role == 1 && age < HEK_EQ_HOLD;
-    if (m->role == 0 && main_rule != HEK_TWIN_MAIN_OFF && age < (main_hold < 0 ? main_pairs : main_hold)) held = 1;
-    if (age < 0) held = 1;
+    long long gear_age = m->role == 0 ? age - master_gear_offset() : age;
+    int held = age < (m->role == 0 ? master_hold() : HEK_EQ_HOLD);
     int i;
+    if (age < 0) held = 1;
     if (held) sign = 0;
     if (!(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
-      double step = ldexp(1.0, -hek_m_gear_shift(m->ffe_gear, age) - 18);
+      double step = ldexp(1.0, -hek_m_gear_shift(m->ffe_gear, gear_age) - 18);
       for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] -= sign * twin_r(t, k - i / 2, 1 - (i & 1)) * step;
     }
     if (!(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
-      double step = 16.0 * ldexp(1.0, -hek_m_gear_shift(m->dfe_gear, age));
+      double step = 16.0 * ldexp(1.0, -hek_m_gear_shift(m->dfe_gear, gear_age));
       for (i = 1; i <= HEK_DFE_TAPS; i++) t->dfe[i] += sign * twin_d(t, k - i) * step;
     }
   }
@@ -251,12 +266,12 @@ static void on_sample(struct hek_model *m, void *user, int p, int y, int tag) {
     double r = res * gain;
     t->r_ring[ring(n)][p] = r;
     t->agc_sum += fabs(r);
-    if (n - t->eq_first < main_pairs) t->main_sum[p] += fabs(r);
+    if (n - t->eq_first >= window_first() && n - t->eq_first < master_hold()) t->main_sum[p] += fabs(r);
   }
 }
 
-/* Reload the FFE as a unit tap on the stronger phase, from the sums of the
-   first pairs. M' = M + 1 stays on the later side (M - 1 at the last tap),
+/* Reload the FFE as a unit tap on the stronger phase, from the sums over the
+   last pairs of the hold. M' = M + 1 stays on the later side (M - 1 at the last tap),
    the variants take the other side. */
 static void main_tap_place(struct hek_twin *t) {
   int main_tap = t->main_tap;
@@ -296,7 +311,7 @@ static void eq_symbol(struct hek_twin *t, long long n, int tag) {
   int d;
   int i;
   if (!t->eq_active || n < t->eq_first) return;
-  if (t->schedule.role == 0 && n == t->eq_first + main_pairs) main_tap_place(t);
+  if (t->schedule.role == 0 && n == t->eq_first + master_hold()) main_tap_place(t);
   if (t->schedule.role == 0 && main_rule == HEK_TWIN_MAIN_RESTART) main_tap_restart(t, n);
   for (i = 0; i < HEK_FFE_TAPS; i++) z += t->ffe[i] * twin_r(t, n - i / 2, 1 - (i & 1));
   q = z;
@@ -413,7 +428,15 @@ void hek_twin_main_pairs(long long pairs) {
   main_pairs = pairs;
 }
 
-void hek_twin_main_hold(long long symbols) { main_hold = symbols; }
+void hek_twin_main_hold(long long symbols) {
+  if (symbols < -1) {
+    fprintf(stderr, "hek_twin: bad master hold %lld\n", symbols);
+    abort();
+  }
+  main_hold = symbols;
+}
+
+long long hek_twin_eq_hold(void) { return the_twin()->schedule.role == 0 ? master_hold() : HEK_EQ_HOLD; }
 
 int hek_twin_main_tap(void) { return the_twin()->main_tap; }
 

@@ -20,27 +20,33 @@ double hek_twin_snr_db(void);
 /* residual y - dc - est of the sample of the last strobe cycle (LSB) */
 double hek_twin_residual(void);
 
-/* Main tap in master mode: HEK_TWIN_MAIN_SPEC (the default) sums abs(r) per
- * phase over the first HEK_TWIN_MAIN_PAIRS CONVERGE pairs and moves the unit
- * tap to FFE_MAIN + 1 when the other phase is stronger, holding FFE and DFE
- * updates until then. HEK_TWIN_MAIN_EARLIER moves it to FFE_MAIN - 1 instead,
- * HEK_TWIN_MAIN_RESTART places it like the specification and then, every
- * HEK_TWIN_MAIN_RESTART_SYMBOLS symbols while the MSE is at or above
- * DATA_THR, moves the unit tap to the other of FFE_MAIN and FFE_MAIN + 1 and
- * starts the equalizer, its gears and hold again. HEK_TWIN_MAIN_OFF keeps FFE_MAIN with
- * no hold. hek_twin_main_tap gives the unit tap's index after the move, and
- * hek_twin_mse the twin's MSE in the form of the specification (r^2 units).
- * The rule and the tail settings below keep their values through
- * hek_twin_reset. */
+/* Main tap in master mode: HEK_TWIN_MAIN_SPEC (the default) holds the FFE and
+ * DFE for the master's equalizer hold (HEK_TWIN_MASTER_HOLD symbols), sums
+ * abs(r) per phase over its last HEK_TWIN_MAIN_PAIRS pairs and, for
+ * z[m_c + hold], moves the unit tap to FFE_MAIN + 1 when the other phase is
+ * stronger. The master's FFE and DFE gears count from m_c + hold - 1,024, so
+ * that they start where a slave's do after its own hold. HEK_TWIN_MAIN_EARLIER
+ * moves the tap to FFE_MAIN - 1 instead, HEK_TWIN_MAIN_RESTART places it like
+ * the specification and then, every HEK_TWIN_MAIN_RESTART_SYMBOLS symbols
+ * while the MSE is at or above DATA_THR, moves the unit tap to the other of
+ * FFE_MAIN and FFE_MAIN + 1 and starts the equalizer, its gears and hold
+ * again. HEK_TWIN_MAIN_OFF keeps FFE_MAIN with no hold. hek_twin_main_tap gives
+ * the unit tap's index after the move, and hek_twin_mse the twin's MSE in the
+ * form of the specification (r^2 units). The rule and the tail settings below
+ * keep their values through hek_twin_reset. */
 enum { HEK_TWIN_MAIN_OFF = 0, HEK_TWIN_MAIN_SPEC = 1, HEK_TWIN_MAIN_EARLIER = 2, HEK_TWIN_MAIN_RESTART = 3 };
 #define HEK_TWIN_MAIN_PAIRS 256
+#define HEK_TWIN_MASTER_HOLD 8192
 #define HEK_TWIN_MAIN_RESTART_SYMBOLS 16384
 void hek_twin_main_rule(int rule);
-/* measurement window of the rule, HEK_TWIN_MAIN_PAIRS unless set, and the
-   master-mode equalizer hold, 1,024 symbols as in slave mode unless set (-1
-   holds for the window's length) */
+/* window length of the rule, HEK_TWIN_MAIN_PAIRS unless set, and the
+   master-mode equalizer hold, HEK_TWIN_MASTER_HOLD unless set (-1 holds for
+   the window's length, so the window opens at m_c) */
 void hek_twin_main_pairs(long long pairs);
 void hek_twin_main_hold(long long symbols);
+/* equalizer hold of the current role in symbols from m_c: no symbol inside
+   it counts as good for DATA */
+long long hek_twin_eq_hold(void);
 int hek_twin_main_tap(void);
 double hek_twin_mse(void);
 
