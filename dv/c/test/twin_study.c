@@ -35,6 +35,9 @@
 #define MAIN_WINDOW_FIRST 7936
 #define MAIN_WINDOW_LAST 8191
 #define AFTER_WINDOW_LAST 16384
+/* two loud blocks end HOLD, as in the single-instance testbench, whose far
+   end also starts at HOLD entry */
+#define MASTER_PEER 0x00024002u
 
 enum study { STUDY_PROBE_INIT, STUDY_MASTER, STUDY_SLAVE };
 
@@ -87,6 +90,7 @@ static struct {
   uint64_t rng;
   int x[X_RING];
   int latency;
+  int far_running;
 
   long long quiet_slot;
   long long probe_slot;
@@ -161,6 +165,7 @@ static const struct {
     {"MSE_THR", HEK_MSE_THR},   {"BACKOFF", HEK_BACKOFF},     {"EC_GEAR", HEK_EC_GEAR},
     {"FFE_GEAR", HEK_FFE_GEAR}, {"DFE_GEAR", HEK_DFE_GEAR},   {"TIMING", HEK_TIMING},
     {"AGC", HEK_AGC},           {"PN_SEED", HEK_PN_SEED},     {"DC_CFG", HEK_DC_CFG},
+    {"PEER", HEK_PEER},
 };
 
 static void usage(void) {
@@ -212,7 +217,7 @@ static void parse_options(int argc, char **argv) {
   opt.ctrl = HEK_CTRL_RESET;
   opt.main_rule = HEK_TWIN_MAIN_SPEC;
   opt.main_pairs = HEK_TWIN_MAIN_PAIRS;
-  opt.main_hold = 1024;
+  opt.main_hold = HEK_TWIN_MASTER_HOLD;
   for (i = 1; i < argc; i++) {
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
     if (value == NULL) usage();
@@ -434,7 +439,8 @@ static void twin_data_criterion(long long n, int d, double err) {
     sim.twin_activity = 0;
   }
   if (sim.twin_data_slot >= 0) return;
-  if (sim.twin_mse < data_thr && sim.twin_window_done && sim.twin_window_active) {
+  if (sim.twin_mse < data_thr && sim.twin_window_done && sim.twin_window_active &&
+      n - sim.converge_slot >= hek_twin_eq_hold()) {
     sim.twin_hold++;
   } else {
     sim.twin_hold = 0;
@@ -498,6 +504,21 @@ static void on_phase(long long slot, int phase) {
     hek_chan_config("far_stop", (double)(sim.cycle / CYCLES_PER_SYMBOL + 1));
   }
 
+  /* The far end starts at HOLD entry (master) or CONVERGE entry (slave) and
+     stops with a failed attempt. */
+  {
+    int linked = phase == HEK_PHASE_HOLD || phase == HEK_PHASE_CONVERGE || phase == HEK_PHASE_DATA;
+    if (linked && !sim.far_running) {
+      hek_chan_config("far_stop", -1.0);
+      hek_chan_config("far_start", (double)sim.cycle / CYCLES_PER_SYMBOL);
+      sim.far_running = 1;
+    }
+    if (!linked && sim.far_running) {
+      hek_chan_config("far_stop", (double)sim.cycle / CYCLES_PER_SYMBOL);
+      sim.far_running = 0;
+    }
+  }
+
   if (phase == HEK_PHASE_PROBE && sim.phase != HEK_PHASE_PROBE && sim.probe_slot < 0) {
     sim.probe_slot = slot;
     sim.latency = (int)HEK_GET(opt.ctrl, HEK_CTRL_CONV_LATENCY);
@@ -513,8 +534,6 @@ static void on_phase(long long slot, int phase) {
   }
   if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) {
     sim.converge_slot = slot;
-    hek_chan_config("far_stop", -1.0);
-    hek_chan_config("far_start", (double)sim.cycle / CYCLES_PER_SYMBOL);
     if (opt.follow_twin && opt.study != STUDY_PROBE_INIT) sim.end_slot = slot + 100000 + opt.symbols;
     if (opt.study == STUDY_PROBE_INIT) {
       sim.end_slot = slot + opt.symbols + opt.window;
@@ -811,7 +830,8 @@ static void print_loop(long long first, long long last) {
          hek_twin_ffe_tap(main_tap), hek_twin_ffe_tap(main_tap + 1));
 }
 
-/* one row of a sweep table, from the twin's figures */
+/* One row of a sweep table, from the twin's figures. to_data counts slots from
+   m_c, and symbols counts only those checked against a known far-end symbol. */
 static void print_row(int data, long long to_data, double snr_db, long long errors, long long symbols) {
   double far_phase = 0.0;
   int i;
@@ -907,7 +927,7 @@ static void report(void) {
     if (last - first + 1 < 2 * SYNC_SYMBOLS) {
       printf("RESULT %s %s too few symbols to measure (%lld)\n", opt.study_name, opt.cable_name,
              last - first + 1);
-      print_row(sim.twin_data_slot >= 0, sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, -999.0, -1,
+      print_row(sim.twin_data_slot >= 0, sim.twin_data_slot >= 0 ? sim.twin_data_slot - sim.converge_slot : -1, -999.0, -1,
                 0);
       return;
     }
@@ -926,8 +946,8 @@ static void report(void) {
            sim.data_slot >= 0 ? sim.data_slot - probe_end : -1,
            sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, model.snr_db, twin.snr_db,
            model.errors, twin.errors, model.count, hek_chan_pi_steps());
-    print_row(sim.twin_data_slot >= 0, sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, twin.snr_db,
-              twin.errors, twin.count);
+    print_row(sim.twin_data_slot >= 0, sim.twin_data_slot >= 0 ? sim.twin_data_slot - sim.converge_slot : -1, twin.snr_db,
+              twin.errors, twin.count - twin.unknown);
     print_loop(first, last);
   }
 }
@@ -1037,6 +1057,7 @@ int main(int argc, char **argv) {
   /* registers, then START with three retries */
   if (opt.study == STUDY_SLAVE) opt.ctrl |= HEK_CTRL_ROLE_MASK;
   for (i = 0; i < 16; i++) run_cycle();
+  if (!(opt.ctrl & HEK_CTRL_ROLE_MASK)) write_both(HEK_PEER, MASTER_PEER);
   for (i = 0; i < opt.write_count; i++) {
     if (opt.writes[i].addr != HEK_CTRL) write_both(opt.writes[i].addr, opt.writes[i].data);
   }
