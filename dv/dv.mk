@@ -122,8 +122,9 @@ TWIN_FAR_CABLES ?= c_noecho short c300_stub c1000 c_tail
 TWIN_PHASES ?= 0 0.125 0.25 0.375 0.5 0.625 0.75 0.875
 TWIN_RULE ?= spec
 TWIN_MAIN_PAIRS ?= 256
-TWIN_MAIN_HOLD ?= 1024
+TWIN_MAIN_HOLD ?= 8192
 TWIN_MASTER_SEED ?= 1
+TWIN_MASTER_SYMBOLS ?= 50000
 
 $(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
 	@mkdir -p $(dir $@)
@@ -141,17 +142,34 @@ twin-tail: $(TWIN_DIR)/tail_study
 	  done; done; done | xargs -P $(JOBS) -L 1 $< > $(TWIN_DIR)/tail.rows; \
 	status=$$?; sort -s -k1,1 -k3,3 -k6,6 -k5,5n -k2,2n $(TWIN_DIR)/tail.rows; exit $$status
 
-# The twin decides DATA entry on its own slicer, and CONV_TIMEOUT is raised so
-# that the model keeps the slots running whatever the twin decides.
+# The far end starts at HOLD entry and two loud blocks end HOLD, as in the
+# single-instance testbench. The twin decides DATA entry on its own slicer and
+# hold, and CONV_TIMEOUT and LOSS_THR are raised so that the model keeps the
+# slots running whatever its own equalizer does. to_data counts slots from the
+# first CONVERGE slot. Every cable and phase must give one row that reaches
+# DATA and then has no symbol errors in TWIN_MASTER_SYMBOLS checked symbols.
 twin-master: $(TWIN_DIR)/twin_study
 	@printf '%-10s %9s %8s %6s %10s %8s %8s %8s\n' cable far_phase main_tap data to_data snr_db errors symbols
 	@for cable in $(TWIN_FAR_CABLES); do for phase in $(TWIN_PHASES); do \
 	  echo "--cable $$cable --chan far_phase=$$phase"; done; done \
-	| xargs -P $(JOBS) -L 1 sh -c '$< --test master --seed $(TWIN_MASTER_SEED) --symbols 50000 --follow twin \
-	    --main-rule $(TWIN_RULE) --main-pairs $(TWIN_MAIN_PAIRS) --main-hold $(TWIN_MAIN_HOLD) \
-	    --write CONVERGE=0x00400AFF "$$@" > $(TWIN_DIR)/master.$$$$.log \
+	| xargs -P $(JOBS) -L 1 sh -c '$< --test master --seed $(TWIN_MASTER_SEED) --symbols $(TWIN_MASTER_SYMBOLS) \
+	    --follow twin --main-rule $(TWIN_RULE) --main-pairs $(TWIN_MAIN_PAIRS) --main-hold $(TWIN_MAIN_HOLD) \
+	    --write CONVERGE=0x00400AFF --write MSE_THR=0xFFFF1000 "$$@" > $(TWIN_DIR)/master.$$$$.log \
 	    && sed -n "s/^ROW //p" $(TWIN_DIR)/master.$$$$.log | grep . && rm -f $(TWIN_DIR)/master.$$$$.log' sh \
-	  > $(TWIN_DIR)/master.rows; status=$$?; sort -s -k1,1 -k2,2n $(TWIN_DIR)/master.rows; exit $$status
+	  > $(TWIN_DIR)/master.rows; status=$$?; sort -s -k1,1 -k2,2n $(TWIN_DIR)/master.rows; \
+	awk -v cables='$(TWIN_FAR_CABLES)' -v phases='$(TWIN_PHASES)' -v symbols=$(TWIN_MASTER_SYMBOLS) ' \
+	  BEGIN { count = split(cables, cable, " "); total = count * split(phases, phase, " "); \
+	    for (i = 1; i <= count; i++) for (j in phase) wanted[cable[i] " " sprintf("%.3f", phase[j])] = 1 } \
+	  { key = $$1 " " sprintf("%.3f", $$2) } \
+	  NF != 8 || $$2 !~ /^[0-9.]+$$/ || $$5 !~ /^-?[0-9]+$$/ || $$7 !~ /^-?[0-9]+$$/ || $$8 !~ /^[0-9]+$$/ \
+	    || !(key in wanted) || (key in seen) { print "twin-master: unparsed or unexpected row: " $$0; bad++; next } \
+	  { seen[key] = 1; rows++ } \
+	  $$4 != "yes" { print "twin-master: no DATA on " key; bad++; next } \
+	  $$7 != 0 || $$8 < symbols { print "twin-master: " $$7 " errors in " $$8 " checked symbols on " key " (0 in " symbols " needed)"; bad++ } \
+	  END { for (key in wanted) if (!(key in seen)) { print "twin-master: no row for " key; bad++ } \
+	    if (bad) { print "twin-master: FAILED with " bad " faults, " total " rows expected"; exit 1 } \
+	    print "twin-master: " rows " of " total " rows reached DATA with no symbol errors" }' \
+	  $(TWIN_DIR)/master.rows || status=1; exit $$status
 
 # Both detectors drive the same exact second-order loop of the specification
 # (KP_SHIFT 3, KI_SHIFT 13), and only the twin's steps reach the channel. LOSS_THR
