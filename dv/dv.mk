@@ -174,13 +174,36 @@ twin-master: $(TWIN_DIR)/twin_study
 # Both detectors drive the same exact second-order loop of the specification
 # (KP_SHIFT 3, KI_SHIFT 13), and only the twin's steps reach the channel. LOSS_THR
 # is raised so that the model, which shares the slots but not the steps, cannot
-# end the run with a link loss of its own.
+# end the run with a link loss of its own. Every run must give a result and a
+# loop row. The specified detector, Gardner, must also reach DATA on the twin
+# and then make no symbol error in TWIN_TIMING_SYMBOLS symbols. Mueller-Muller
+# is the rejected alternative, so its rows are shown but not held to that.
+TWIN_TIMING_SYMBOLS ?= 200000
 TWIN_TIMING_LOOP := --loop 1 --steps twin --follow twin --timing exact=1 --timing step_bits=14 \
   --timing integ_bits=22 --timing pacc_bits=32 --write MSE_THR=0xFFFF1000
 twin-timing: $(TWIN_DIR)/twin_study
 	@for ppm in +100 -100; do for detector in gardner:6 mueller-muller:0; do \
 	  echo "$${detector%%:*} $$ppm --timing detector=$${detector##*:}"; done; done \
 	| xargs -P $(JOBS) -L 1 sh -c 'log=$(TWIN_DIR)/timing.$$1.$$2.log; \
-	    $< --test slave --cable c1000 --seed 1 --symbols 200000 --ppm $$2 $(TWIN_TIMING_LOOP) $$3 $$4 > $$log; \
-	    sed -n "s/^RESULT /$$1 $$2 result /p; s/^LOOP /$$1 $$2 loop /p" $$log; grep -q "^LOOP closed_at" $$log' sh \
-	  > $(TWIN_DIR)/timing.rows; status=$$?; sort -s -k1,1 -k2,2 -k3,3r $(TWIN_DIR)/timing.rows; exit $$status
+	    $< --test slave --cable c1000 --seed 1 --symbols $(TWIN_TIMING_SYMBOLS) --ppm $$2 $(TWIN_TIMING_LOOP) \
+	      $$3 $$4 > $$log; run=$$?; \
+	    sed -n "s/^RESULT /$$1 $$2 result /p; s/^LOOP /$$1 $$2 loop /p" $$log; \
+	    grep -q "^LOOP closed_at" $$log && test $$run -eq 0' sh \
+	  > $(TWIN_DIR)/timing.rows; status=$$?; sort -s -k1,1 -k2,2 -k3,3r $(TWIN_DIR)/timing.rows; \
+	awk -v symbols=$(TWIN_TIMING_SYMBOLS) ' \
+	  BEGIN { split("gardner mueller-muller", detector, " "); \
+	    for (i in detector) { wanted[detector[i] " +100 result"] = 1; wanted[detector[i] " +100 loop"] = 1; \
+	      wanted[detector[i] " -100 result"] = 1; wanted[detector[i] " -100 loop"] = 1 } } \
+	  { key = $$1 " " $$2 " " $$3 } \
+	  !(key in wanted) || (key in seen) || ($$3 == "result" && (NF != 21 || $$12 != "twin_data_at" \
+	    || $$13 !~ /^-?[0-9]+$$/ || $$16 != "errors" || $$17 !~ /^[0-9]+\/[0-9]+$$/ || $$18 != "symbols" \
+	    || $$19 !~ /^[0-9]+$$/)) || ($$3 == "loop" && $$4 != "closed_at") \
+	    { print "twin-timing: unparsed or unexpected row: " $$0; bad++; next } \
+	  { seen[key] = 1 } \
+	  $$1 == "gardner" && $$3 == "result" && $$13 < 0 { print "twin-timing: no twin DATA on " key; bad++; next } \
+	  $$1 == "gardner" && $$3 == "result" && ($$17 !~ /\/0$$/ || $$19 < symbols) \
+	    { print "twin-timing: " $$17 " errors (model/twin) in " $$19 " symbols on " key " (0 in " symbols " needed)"; bad++ } \
+	  END { for (key in wanted) if (!(key in seen)) { print "twin-timing: no row for " key; bad++ } \
+	    if (bad) { print "twin-timing: FAILED with " bad " faults"; exit 1 } \
+	    print "twin-timing: every row present, and Gardner reached DATA with no symbol errors at both offsets" }' \
+	  $(TWIN_DIR)/timing.rows || status=1; exit $$status
