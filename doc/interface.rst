@@ -702,10 +702,12 @@ the master's.
      - an armed slave's timer, restarted when its run began, outlasts the master's
        probe and the slave's own quiet window
      - 65,536 > 37,117
-   * - ``KP_SHIFT`` <= 3
-     - the slave's loop has settled when the master's phase window opens, 7,936 - 2d
-       symbols after the master's first CONVERGE symbol reaches it
-     - 3 <= 3
+   * - ``KP_SHIFT`` <= 3 and ``KI_SHIFT`` >= 11
+     - the slave's phase moves by about 0.05 symbol at most after the master's phase
+       window opens, 7,936 - 2d symbols after the master's first CONVERGE symbol
+       reaches it (with ``KP_SHIFT`` 4 it moved by up to 0.2 symbol, and with
+       ``KI_SHIFT`` 11 or 12 it did not always settle)
+     - 3 <= 3, 13 >= 11
    * - 2^(1 - ``KI_SHIFT``) * 10^6 >= 100
      - the slave's integrator covers the 100 ppm offset (in ppm)
      - 244 >= 100
