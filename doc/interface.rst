@@ -705,8 +705,9 @@ the master's.
    * - ``KP_SHIFT`` <= 3 and ``KI_SHIFT`` >= 11
      - the slave's phase moves by about 0.05 symbol at most after the master's phase
        window opens, 7,936 - 2d symbols after the master's first CONVERGE symbol
-       reaches it (with ``KP_SHIFT`` 4 it moved by up to 0.2 symbol, and with
-       ``KI_SHIFT`` 11 or 12 it did not always settle)
+       reaches it, measured on the 1,000 m cable in the double-precision twin for
+       ``KI_SHIFT`` 11 to 15 (with ``KP_SHIFT`` 4 it moved by up to 0.2 symbol, and
+       did not always settle at ``KI_SHIFT`` 11 or 12)
      - 3 <= 3, 13 >= 11
    * - 2^(1 - ``KI_SHIFT``) * 10^6 >= 100
      - the slave's integrator covers the 100 ppm offset (in ppm)
