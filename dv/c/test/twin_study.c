@@ -901,6 +901,7 @@ static void report(void) {
   {
     long long first;
     long long last = sim.last_symbol;
+    long long to_data = sim.twin_data_slot >= 0 ? sim.twin_data_slot - sim.converge_slot : -1;
     struct symbol_result model;
     struct symbol_result twin;
     if (opt.follow_twin && sim.twin_data_slot >= 0) {
@@ -927,8 +928,7 @@ static void report(void) {
     if (last - first + 1 < 2 * SYNC_SYMBOLS) {
       printf("RESULT %s %s too few symbols to measure (%lld)\n", opt.study_name, opt.cable_name,
              last - first + 1);
-      print_row(sim.twin_data_slot >= 0, sim.twin_data_slot >= 0 ? sim.twin_data_slot - sim.converge_slot : -1, -999.0, -1,
-                0);
+      print_row(sim.twin_data_slot >= 0, to_data, -999.0, -1, 0);
       return;
     }
     model = measure_symbols(sim.d_model, sim.e_model, first, last);
@@ -946,8 +946,7 @@ static void report(void) {
            sim.data_slot >= 0 ? sim.data_slot - probe_end : -1,
            sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, model.snr_db, twin.snr_db,
            model.errors, twin.errors, model.count, hek_chan_pi_steps());
-    print_row(sim.twin_data_slot >= 0, sim.twin_data_slot >= 0 ? sim.twin_data_slot - sim.converge_slot : -1, twin.snr_db,
-              twin.errors, twin.count - twin.unknown);
+    print_row(sim.twin_data_slot >= 0, to_data, twin.snr_db, twin.errors, twin.count - twin.unknown);
     print_loop(first, last);
   }
 }
