@@ -16,8 +16,9 @@ Rows H1 to H8 come from a review of the master's equalizer hold of 8,192 symbols
 in the specification, which replaces the fix of row T9. They were worked through
 by number against the specification's loop equations, phase rules and register
 defaults, with the reference model and the double-precision twin read and run
-but no RTL read. These rows are open. Their fixes are proposals that neither the
-specification nor the tree carries yet. In them d is the one-way cable delay
+but no RTL read. The fixes in the fourth column are what the specification, the
+model and the RTL took afterwards, and the review's own proposals are kept where
+they differ. In them d is the one-way cable delay
 (40 symbols for 1,000 m) and the far end is a slave at 100 ppm unless a row says
 otherwise.
 
@@ -87,7 +88,7 @@ otherwise.
      - critical
      - Every gap is checked against 4 to 6 cycles and every pair against 9 to 11.
        A violation fails the attempt, and pairing restarts at QUIET.
-     - ``strobe_glitch`` (listed known failure: two error-path faults remain)
+     - ``strobe_glitch``
    * - L2
      - Strobe loss in CONVERGE led to BACKOFF, whose wait counted slots that never
        came, and START and STOP waited for a slot boundary.
@@ -133,8 +134,7 @@ otherwise.
      - moderate
      - Readback is polled and captured when the word is at the head and the tree is
        free, with a bound per phase.
-     - ``readback`` (listed known failure: the last equalizer updates of a DATA
-       phase are lost, the capture bounds hold)
+     - ``readback``
    * - B4
      - The quiet-window mean is biased by up to 0.145 LSB because the ADC is not
        dithered there, which limits ERLE to about 43 dB at a 200 LSB rms echo.
@@ -298,9 +298,13 @@ otherwise.
        between the RTL and the model and ``strobe_loss`` ran past its cycle
        budget, and the known issues give no cause for the mismatch.
      - major
-     - Open. The model and the RTL should take the new hold in one change, and
-       the ``strobe_glitch`` mismatch must be explained before it lands.
-     - no test in this tree. ``link2`` on c1000 stays a listed known failure.
+     - The model and the RTL took the new hold in one change. The ``strobe_glitch``
+       mismatch was the model's: after a spacing violation in BACKOFF it skipped
+       BACKOFF's own end, so a one-slot BACKOFF lasted two, while the specification
+       lets such a violation set ``STROBE_ERR`` only. The model was fixed. The test
+       had reached that stage only with the longer hold.
+     - ``link2`` on c1000 at +100 and -100 ppm, ``strobe_glitch``, and the BACKOFF
+       check of ``make model-test``
    * - H2
      - ``make twin-master``, which row S3 cites, no longer measures anything. Its
        far-end source starts at CONVERGE, but a master waits in HOLD for a loud
@@ -309,10 +313,14 @@ otherwise.
        CONVERGE with the reload at m_c + 256, which is neither the old rule nor the
        new one.
      - major
-     - Open. The study should start the source at HOLD entry with ``PEER_BLOCKS``
-       at 2, as the single-instance tests do, take the window from the last 256
-       pairs of the hold, and fail the target when a row has no DATA.
-     - ``make twin-master`` (exits 0 with every row failed)
+     - The study starts the source at HOLD entry with ``PEER_BLOCKS`` at 2, as the
+       single-instance tests do, the twin follows the specified hold, window and
+       gears, and the target fails on a missing or unparsed row, a row without
+       DATA and a row with symbol errors. 40 of 40 rows reached DATA with no
+       error, the master's main tap moving on the points that need it. The same
+       defect stopped the slave test of ``make twin-timing``, which now also fails
+       on a bad row.
+     - ``make twin-master``, ``make twin-timing``
    * - H3
      - The window opens when the slave has heard the master for 7,936 - 2d
        symbols (7,856 on 1,000 m), whatever ``PEER_BLOCKS`` is, and the
@@ -332,16 +340,21 @@ otherwise.
        retry), and the slave, which is in DATA by then, sees link loss and
        ``LINK_DOWN``.
      - moderate
-     - Open. We propose two rows in the settings for two PHYs: a slave
-       ``KP_SHIFT`` of at most 3, so that its loop has settled when the master's
-       window opens, and a slave ``KI_SHIFT`` of at most 14, so that its
-       integrator covers 100 ppm (2^(1 - ``KI_SHIFT``) * 10^6 ppm, 122 at 14).
-       We also propose the link phase sweep at +100 and -100 ppm on c1000. The
-       estimate ignores the slave's AGC, which is still climbing in the first
-       blocks, and the detector's self-noise.
+     - The settings for two PHYs gained two rows: the slave's integrator covers
+       100 ppm (2^(1 - ``KI_SHIFT``) * 10^6 ppm), and ``KP_SHIFT`` <= 3 with
+       ``KI_SHIFT`` >= 11. The twin's slave test measured the pull-in with the
+       AGC and the detector noise in it, on c1000 over 40 far-end phases at 0,
+       +-50 and +-100 ppm per setting. With the defaults the worst pull-in to
+       within 1/32 symbol was 9,016 symbols, but the phase moved by at most
+       3.1/64 symbol after the window opened. With ``KP_SHIFT`` 4 the pull-in
+       took up to 16,494 symbols and the phase moved by 13.4/64 symbol after the
+       window. On c300_stub and short every setting settled within 3,100
+       symbols. The link phase sweep at 100 ppm was not added.
      - ``link2`` on c1000 at +100 and -100 ppm covers one cable delay. The phase
        sweep runs at 0 ppm only, where the slave has no offset to pull in, so no
-       test covers the window at 100 ppm across the far-end phase.
+       top-level test covers the window at 100 ppm across the far-end phase. The
+       pull-in figures are from ``dv/c/test/twin_study.c`` run by hand with
+       ``--test slave --loop 1 --horizon 65536``.
    * - H4
      - A master can reach DATA during its hold. The MSE falls from 2^20 - 1 below
        ``DATA_THR`` in 352 symbols at the earliest, and the first activity window
@@ -356,12 +369,11 @@ otherwise.
        phase still moves, and the reload at m_c + 8,192 changes the main tap
        inside DATA, which can end in link loss.
      - moderate
-     - Open. We propose that in master mode a symbol m with m - m_c < 8,192 is
-       never good, so DATA begins at slot m_c + 8,192 + 2^``HOLD_EXP`` + 2 at the
-       earliest.
-     - no test. The twin figures come from ``build/twin/twin_study`` (built by
-       ``make twin-master``) run by hand with the far end started at HOLD entry
-       and ``PEER_BLOCKS`` at 2.
+     - No symbol inside the equalizer hold is good, in either mode, so in master
+       mode DATA begins at slot m_c + 8,192 + 2^``HOLD_EXP`` + 2 at the earliest.
+     - the DFE unit testbench and ``make model-test`` (good symbols cut off by the
+       hold in both modes), and ``make twin-master`` (earliest DATA at
+       m_c + 10,100)
    * - H5
      - The slave is in DATA from about m_c + 3,100 of the master, and the master
        now reaches DATA at m_c + 12,100 to 27,400 on the twin, so for 9,000 to
@@ -375,10 +387,9 @@ otherwise.
        restarts at the master's m_c waits 1,024 * ``CONV_TIMEOUT`` + d slots, so a
        master ``CONV_TIMEOUT`` above 63 ends that wait with ``BUSY``.
      - moderate
-     - Open. We propose that the start orders list this case and that the
-       settings gain the relation 1,024 * ``QUIET_TIMEOUT`` (slave) >
-       1,024 * ``CONV_TIMEOUT`` (master) + 64 + 2d (65,536 > 49,296 with the
-       defaults).
+     - The start orders list this case, and the settings gained the relation
+       1,024 * ``QUIET_TIMEOUT`` (slave) > 1,024 * ``CONV_TIMEOUT`` (master) +
+       64 + 2d (65,536 > 49,296 with the defaults).
      - no test. ``order_retrain_slave`` retrains only once both ends are in DATA.
    * - H6
      - With the default gears the master adapts in gear 2 only, and its time to
@@ -389,21 +400,19 @@ otherwise.
        after about 2,079 + 64 * (``SLAVE_QUIET`` + ``PEER_BLOCKS``) + 27,413 =
        66,600 symbols there.
      - minor
-     - Open. With ``FFE_GEAR`` and ``DFE_GEAR`` at 0x06D4D2, which put the
-       gear-1 step on the 8,192 symbols after the hold, the same c1000 points
-       reached DATA at m_c + 14,773 and 15,681. We propose that the specification
-       gives this setting as its example, or that the master's FFE and DFE gear
-       ages count from the end of its hold.
-     - no test. Twin runs by hand as in row H4, seed 1, eight far-end phases on
-       five cables.
+     - The master's FFE and DFE gears count from m_c + 7,168, so they start at the
+       same point after the hold as a slave's. On the twin the master then reached
+       DATA at m_c + 10,100 to 17,123 over the same 40 points.
+     - ``make twin-master``, the FFE and DFE unit testbenches (master updates in
+       every gear after the hold), and ``link2``
    * - H7
      - "Hold" now names three things: the HOLD phase, the equalizer hold of
        1,024 or 8,192 symbols, and the good-symbol count of ``HOLD_EXP`` ("DATA
        after the hold window" in the phase table). The equalizer section's "hold
        counters restart" reads as either.
      - minor
-     - Open. We propose "equalizer hold" for the update hold everywhere, and
-       "good-symbol count" for the count that ``HOLD_EXP`` ends.
+     - The specification says "equalizer hold" for the update hold and
+       "good-symbol counter" for the count that ``HOLD_EXP`` ends.
      - none, a text fix
    * - H8
      - Row T5 says that gear 0 covers exactly the held symbols, and row T9 that the

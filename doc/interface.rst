@@ -572,7 +572,7 @@ Phase machine
    * - CONVERGE
      - 5
      - PCS
-     - DATA after the hold window. Failed attempt (``TIMEOUT``) after
+     - DATA after 2^``HOLD_EXP`` good symbols. Failed attempt (``TIMEOUT``) after
        ``CONV_TIMEOUT`` * 1024 slots
    * - DATA
      - 6
