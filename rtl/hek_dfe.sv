@@ -329,7 +329,8 @@ module hek_dfe
   // A frozen pass, and one driven by an error of the hold at the start, uses the largest
   // shift, whose step is zero.
 
-  assign lms_hold = ffe_age_i <= GearAgeWidth'(EqHoldSymbols + 1);
+  assign lms_hold = ffe_age_i <= (ctl_i.role ? GearAgeWidth'(EqHoldSymbols + 1) :
+      GearAgeWidth'(MasterHoldSymbols + 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

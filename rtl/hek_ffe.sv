@@ -164,12 +164,16 @@ module hek_ffe
   logic [HeadWidth-1:0] head_next;
   logic multiply_live_q;
   logic update_live_q;
+  logic [GearAgeWidth-1:0] hold_end;
   logic lms_hold;
 
-  assign lms_age   = age_q - GearAgeWidth'(LmsLag);
-  // the errors of the first 1024 symbols leave the taps alone
-  assign lms_hold  = age_q < GearAgeWidth'(EqHoldSymbols + LmsLag);
+  assign lms_age = age_q - GearAgeWidth'(LmsLag);
   assign head_next = head_q + HeadWidth'(rotate);
+
+  // errors of the hold leave the taps alone
+  assign hold_end = ctl_i.role ? GearAgeWidth'(EqHoldSymbols + LmsLag) :
+      GearAgeWidth'(MasterHoldSymbols + LmsLag);
+  assign lms_hold = age_q < hold_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,10 +305,10 @@ module hek_ffe
   end
 
   // main tap phase in master mode
-  // Over the last 256 pairs of the hold (m_c + 768 to m_c + 1023) every sample goes to
+  // Over the last 256 pairs of the hold (m_c + 7936 to m_c + 8191) every sample goes to
   // the timing loop, whose integrator is idle in master mode and sums abs(r) of phase 1
   // minus that of phase 0. The main tap moves when the other phase is the stronger one,
-  // and the pass of z[m_c + 1024] reads the new start values.
+  // and the pass of z[m_c + 8192] reads the new start values.
   localparam int unsigned MeasureLast = MasterMeasureFirst + MasterMeasurePairs - 1;
 
   logic measure_q;

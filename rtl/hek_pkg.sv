@@ -52,8 +52,9 @@ package hek_pkg;
   localparam int unsigned ResidBlocks = 16;
   localparam int unsigned ArmBlocks = 512;
   localparam int unsigned EqHoldSymbols = 1024;
+  localparam int unsigned MasterHoldSymbols = 8192;
   localparam int unsigned MasterMeasurePairs = 256;
-  localparam int unsigned MasterMeasureFirst = EqHoldSymbols - MasterMeasurePairs;
+  localparam int unsigned MasterMeasureFirst = MasterHoldSymbols - MasterMeasurePairs;
 
   typedef logic signed [1:0] hek_sym_t;
 

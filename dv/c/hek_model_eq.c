@@ -126,14 +126,14 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   }
 
   /* phase strength for the master's main tap, which z[n] above did not see yet */
-  if (m->role == 0 && n - m->eq_first >= HEK_EQ_HOLD - HEK_MEASURE_PAIRS &&
-      n - m->eq_first < HEK_EQ_HOLD) {
+  if (m->role == 0 && n - m->eq_first >= HEK_EQ_HOLD_MASTER - HEK_MEASURE_PAIRS &&
+      n - m->eq_first < HEK_EQ_HOLD_MASTER) {
     int p;
     for (p = 0; p < 2; p++) {
       int32_t r = hek_m_eq_r(m, n, p);
       m->phase_sum[p] += r < 0 ? -(int64_t)r : r;
     }
-    if (n - m->eq_first == HEK_EQ_HOLD - 1) master_main_tap(m);
+    if (n - m->eq_first == HEK_EQ_HOLD_MASTER - 1) master_main_tap(m);
   }
 
   if (tag == PH_CONVERGE) {
@@ -159,7 +159,7 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
 static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) {
   int sign = hek_sgn(m->err_ring[ring(k)]);
   long long age = k - m->eq_first;
-  int held = age < HEK_EQ_HOLD;
+  int held = age < (m->role == 0 ? HEK_EQ_HOLD_MASTER : HEK_EQ_HOLD);
   int i;
   if (dfe_on) m->dfe_done = k;
   if (ffe_on && !held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {

@@ -72,6 +72,7 @@ enum {
 #define HEK_HISTORY 64
 #define HEK_COEF_LOG 4096
 #define HEK_EQ_HOLD 1024
+#define HEK_EQ_HOLD_MASTER 8192
 #define HEK_STEP_RING 4
 #define HEK_ARM_BLOCKS 512
 #define HEK_MEASURE_PAIRS 256

@@ -992,7 +992,6 @@ static void test_timing_loop(int role) {
   long long earlier = 0;
   long long later = 0;
   int held_ok;
-  const int hold = 1024;
 
   start_over();
   offset = 1.0;
@@ -1015,14 +1014,18 @@ static void test_timing_loop(int role) {
   CHECK(hek_model_phase() == 5, "role %d: no CONVERGE", role);
   mc = phase_start[5];
 
-  /* Both modes skip the updates driven by err[k] for k - m_c < 1024. The update
-     driven by err[k] lands at slot k + 3. This far end peaks on phase 1, so
-     the master keeps main tap 2. */
-  run_to_slot(mc + hold + 2);
+  /* The slave skips the updates driven by err[k] for k - m_c < 1024 and the
+     master those for k - m_c < 8192. The update driven by err[k] lands at
+     slot k + 3. The master's reload is checked in test_main_tap. */
+  run_to_slot(mc + 1026);
   held_ok = taps_at_start(2);
-  run_to_slot(mc + hold + 3);
-  CHECK(held_ok, "role %d: equalizer moved before err[m_c + %d]", role, hold);
-  CHECK(!taps_at_start(2), "role %d: equalizer did not move on err[m_c + %d]", role, hold);
+  run_to_slot(mc + 1027);
+  CHECK(held_ok, "role %d: equalizer moved before err[m_c + 1024]", role);
+  if (role == 1) {
+    CHECK(!taps_at_start(2), "slave: equalizer did not move on err[m_c + 1024]");
+  } else {
+    CHECK(taps_at_start(2), "master: equalizer moved on err[m_c + 1024]");
+  }
 
   drive_plan(role, mc, plan, plans, manual, last);
   CHECK(hek_model_phase() == 5 || hek_model_phase() == 6, "role %d: left the equalizer phases",
@@ -1303,7 +1306,8 @@ static int tap_input(long long mc, long long m, int i) {
 }
 
 /* master mode: the unit main tap moves to the phase that was stronger over the
-   last 256 pairs of the equalizer's hold */
+   last 256 pairs of the equalizer's hold, 8192 symbols in master mode and 1024
+   in slave mode */
 static void test_main_tap(int main_tap, int role) {
   long long mc;
   long long a[2] = {0, 0};
@@ -1313,6 +1317,7 @@ static void test_main_tap(int main_tap, int role) {
   int own = 1 - (main_tap & 1);
   int missing = 0;
   int bad = 0;
+  const long long hold = role == 0 ? 8192 : 1024;
 
   start_over();
   offset = 1.0;
@@ -1332,37 +1337,38 @@ static void test_main_tap(int main_tap, int role) {
   far_on = 2;
   run_until_phase(5, 4000000);
   mc = phase_start[5];
-  run_to_slot(mc + 1026);
+  run_to_slot(mc + hold + 2);
 
-  for (n = mc + 768; n < mc + 1024; n++) {
+  for (n = mc + hold - 256; n < mc + hold; n++) {
     if (eq_seen[n] != 3) missing++;
     a[0] += abs(eq_r[n][0]);
     a[1] += abs(eq_r[n][1]);
   }
-  CHECK(missing == 0, "%d of pairs m_c + 768..1023 without both inputs", missing);
+  CHECK(missing == 0, "%d of pairs m_c + %lld..%lld without both inputs", missing, hold - 256,
+        hold - 1);
   if (role == 0 && a[1 - own] > a[own]) moved = main_tap == 15 ? 14 : main_tap + 1;
-  printf("main tap %d, role %d: A_0 %lld, A_1 %lld, tap %d from m_c + 1024\n", main_tap, role,
-         a[0], a[1], moved);
+  printf("main tap %d, role %d: A_0 %lld, A_1 %lld, tap %d from m_c + %lld\n", main_tap, role,
+         a[0], a[1], moved, hold);
   CHECK(a[1] > a[0], "main tap %d: the far end is not stronger on phase 1", main_tap);
 
-  for (m = mc; m < mc + 1024; m++) {
+  for (m = mc; m < mc + hold; m++) {
     if (z_of[m] != tap_input(mc, m, main_tap)) bad++;
   }
-  CHECK(bad == 0, "main tap %d, role %d: %d of z[m_c..m_c + 1023] not on tap %d", main_tap, role,
-        bad, main_tap);
+  CHECK(bad == 0, "main tap %d, role %d: %d of z[m_c..m_c + %lld] not on tap %d", main_tap, role,
+        bad, hold - 1, main_tap);
   bad = 0;
-  for (m = mc + 1024; m <= mc + 1025; m++) {
+  for (m = mc + hold; m <= mc + hold + 1; m++) {
     if (z_of[m] != tap_input(mc, m, moved)) bad++;
   }
-  CHECK(bad == 0, "main tap %d, role %d: z[m_c + 1024..1025] not on tap %d", main_tap, role,
-        moved);
+  CHECK(bad == 0, "main tap %d, role %d: z[m_c + %lld..%lld] not on tap %d", main_tap, role, hold,
+        hold + 1, moved);
 
-  /* both modes hold the updates driven by err[k] for k - m_c < 1024 */
-  CHECK(taps_at_start(moved), "main tap %d, role %d: taps at m_c + 1026 are not a unit tap %d",
-        main_tap, role, moved);
-  run_to_slot(mc + 1027);
-  CHECK(!taps_at_start(moved), "main tap %d, role %d: no update from err[m_c + 1024]", main_tap,
-        role);
+  /* the updates driven by err[k] for k - m_c < hold are skipped */
+  CHECK(taps_at_start(moved), "main tap %d, role %d: taps at m_c + %lld are not a unit tap %d",
+        main_tap, role, hold + 2, moved);
+  run_to_slot(mc + hold + 3);
+  CHECK(!taps_at_start(moved), "main tap %d, role %d: no update from err[m_c + %lld]", main_tap,
+        role, hold);
 }
 
 /* equalizer words at a slot start */
@@ -1447,7 +1453,7 @@ static void test_eq_exit(void) {
 
   /* STOP at a slot boundary */
   mc = master_converging();
-  run_to_slot(mc + 2000);
+  run_to_slot(mc + 9000);
   take_words(&at[0]);
   write_reg(HEK_TRAIN, HEK_TRAIN_STOP_MASK);
   for (j = 1; j < 6; j++) {
@@ -1473,7 +1479,7 @@ static void test_eq_exit(void) {
 
   /* the strobes stop: the DFE update by err[N - 1] lands before FAIL */
   mc = master_converging();
-  run_to_slot(mc + 2000);
+  run_to_slot(mc + 9000);
   take_words(&at[0]);
   n = at[0].slot - 1;
   strobes_on = 0;

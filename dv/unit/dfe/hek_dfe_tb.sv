@@ -11,7 +11,8 @@ module hek_dfe_tb;
   localparam int RunningBound = 18;
   localparam int StoppedBound = 16;
   localparam int DrainCycles = 12;
-  localparam int Hold = 1024;
+  localparam int SlaveHold = 1024;
+  localparam int MasterHold = 8192;
 
   // clock and reset
   logic clk;
@@ -154,8 +155,8 @@ module hek_dfe_tb;
     // the update driven by err[k], with the configuration in force for it
     function void apply_update(ref int taps[1:NumTaps], input int k);
       int step;
-      // the errors of the first 1024 symbols make no update
-      if (k < 0 || cfg_of[k+1].freeze || k < Hold) return;
+      // the errors of the hold make no update
+      if (k < 0 || cfg_of[k+1].freeze || k < (slave ? SlaveHold : MasterHold)) return;
       step = gear_step(cfg_of[k+1].gears, k);
       for (int i = 1; i <= NumTaps; i++) begin
         int next = sat(longint'(taps[i]) + sgn(err_of[k]) * hist(k - i) * step, 16);
@@ -195,7 +196,7 @@ module hek_dfe_tb;
       s.mse  = mse;
       s.good = (mse < data_thr) && act_active;
       s.loss = (mse > loss_thr) || (window_end && !act_active);
-      if (slave && age >= 2 && age - 2 < Hold && err_of[age-2] != 0) held++;
+      if (slave && age >= 2 && age - 2 < SlaveHold && err_of[age-2] != 0) held++;
       apply_update(b, age - 2);
       age++;
       return s;
@@ -558,11 +559,11 @@ module hek_dfe_tb;
     // readback before the first start returns the cleared taps
     for (int i = 0; i < 40; i++) step_cycle(0, 0);
 
-    // random PAM3-like traffic with gear changes, CONVERGE then DATA
+    // random PAM3-like traffic with gear changes, CONVERGE past the master's hold, then DATA
     converge_start();
     z_mode = 0;
     data_pairs = 0;
-    run_symbols(600);
+    run_symbols(MasterHold + 600);
     phase_next = PhData;
     run_symbols(3);
     data_pairs = 1;

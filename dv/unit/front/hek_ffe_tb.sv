@@ -4,11 +4,12 @@
 module hek_ffe_tb;
   import hek_pkg::*;
 
-  localparam int unsigned MaxSymbols = 4096;
+  localparam int unsigned MaxSymbols = 16384;
   localparam int unsigned RunningBound = 2 * (PairGapMax + 1);
   localparam int unsigned StoppedBound = 20;
-  localparam int Hold = 1024;
-  localparam int MeasureFirst = 768;
+  localparam int SlaveHold = 1024;
+  localparam int MasterHold = 8192;
+  localparam int MeasureFirst = 7936;
   localparam int MeasurePairs = 256;
   localparam int MeasureEnd = MeasureFirst + MeasurePairs;
 
@@ -118,12 +119,12 @@ module hek_ffe_tb;
     return sat(sum >>> 12, FfeOutWidth);
   endfunction
 
-  // the errors of the first 1024 symbols make no update
+  // the errors of the hold make no update
   function automatic bit held(int k);
-    return k < Hold;
+    return k < (slave_run ? SlaveHold : MasterHold);
   endfunction
 
-  // master mode: the main tap moves to the stronger phase over pairs 768 to 1023
+  // master mode: the main tap moves to the stronger phase over pairs 7936 to 8191
   function automatic int reloaded_main_tap();
     longint strength[2] = '{0, 0};
     int main_phase = 1 - run_main_tap % 2;
@@ -500,7 +501,7 @@ module hek_ffe_tb;
     cfg.ffe_freeze = 1'b0;
     err_mode_const = 1'b1;
     converge(2 * int'($urandom_range(NumFfeTaps / 2 - 1)));
-    drive_symbols(2000, 1'b0, -1);
+    drive_symbols(MasterHold + 1000, 1'b0, -1);
     err_mode_const = 1'b0;
     drive_symbols(50, 1'b1, 30);
     repeat (3) @(posedge clk);
@@ -517,13 +518,13 @@ module hek_ffe_tb;
     };
     phase0_weak = 1'b1;
     converge(NumFfeTaps - 1);
-    drive_symbols(1100, 1'b1, -1);
+    drive_symbols(MasterHold + 100, 1'b1, -1);
     drive_cut_pair(1'b1);
     phase0_weak = 1'b0;
     repeat (30) @(posedge clk);
     stop_and_read();
 
-    // run 4: slave mode, where the first 1024 errors are held off the taps
+    // run 4: slave mode, where only the first 1024 errors are held off the taps
     cfg = CfgReset;
     converge(int'($urandom_range(NumFfeTaps - 1)), 1'b1);
     fork
