@@ -173,12 +173,13 @@ void hek_m_slot_transition(struct hek_model *m) {
   if (m->command != 0) {
     if (m->command == 1) reenter = 1;
     apply_command(m, &next);
-  } else if (m->violation && checked_phase(old)) {
+  } else if (m->violation && checked_phase(old) && old != PH_BACKOFF) {
+    /* A violation in BACKOFF only sets STROBE_ERR, so BACKOFF still ends on time below. */
     if (old == PH_DATA) {
       m->cause = CAUSE_SPACING;
       hek_m_event(m, IRQ_LINK_DOWN);
       next = PH_IDLE;
-    } else if (old != PH_BACKOFF) {
+    } else {
       next = fail_attempt(m, CAUSE_SPACING, b);
     }
   } else {

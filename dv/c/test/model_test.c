@@ -671,6 +671,31 @@ static void test_backoff(void) {
         "phase %d after the retries, %lld failed attempts", hek_model_phase(), events[2]);
 }
 
+/* a spacing violation in BACKOFF sets STROBE_ERR only, and BACKOFF still ends
+   on time: with WIDTH 0 it lasts one slot, cut or not */
+static void test_backoff_violation(void) {
+  long long backoff_slot;
+  long long strobe_errors;
+  start_over();
+  run(40);
+  write_reg(HEK_BACKOFF, 0x4000ACE1u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(1, 100);
+  run(300);
+  next_pair_delta = -2;
+  run_until_phase(7, 100);
+  backoff_slot = phase_start[7];
+  strobe_errors = events[6];
+  next_pair_delta = -2;
+  run_until_phase(1, 100);
+  run(20);
+  CHECK(events[6] == strobe_errors + 1, "%lld STROBE_ERR events in BACKOFF, expected 1",
+        events[6] - strobe_errors);
+  CHECK(events[2] == 1 && hek_model_phase() == 1 && phase_start[1] == backoff_slot + 1,
+        "cut BACKOFF slot: %lld failed attempts, phase %d, QUIET %lld slots after BACKOFF",
+        events[2], hek_model_phase(), phase_start[1] - backoff_slot);
+}
+
 /* equalizer input and the first symbols, before any update lands */
 static void test_equalizer_start(void) {
   int i;
@@ -1579,6 +1604,7 @@ int main(void) {
   test_strobe_loss();
   test_spacing();
   test_backoff();
+  test_backoff_violation();
   test_startup(1);
   test_startup(0);
   test_startup(7);
