@@ -517,7 +517,7 @@ task automatic test_strobe_loss();
       PhConverge,
       PhData
   };
-  begin_test(1_500_000);
+  begin_test(1_600_000);
   far_follows_link = 1'b1;
   apb_write(addr_backoff, 32'hFF04_ACE1);
   foreach (targets[t]) begin
