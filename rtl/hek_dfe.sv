@@ -37,6 +37,8 @@ module hek_dfe
   localparam int LastBank = NumBanks - 1;
   // the LMS operand of word w is the history entry two places behind its sum operand
   localparam int UpdateLead = 2;
+  // the pass after symbol m, when the FFE counts m + 1 - m_c, applies err[m-1]
+  localparam int unsigned UpdateAgeLag = 2;
   localparam int unsigned WrapWord = BankDepth - unsigned'(UpdateLead);
 
   localparam int unsigned SumWidth = 22;
@@ -154,6 +156,7 @@ module hek_dfe
   logic [3:0] step_shift_q;
   logic [StepWidth-1:0] step;
   logic lms_hold;
+  logic [GearAgeWidth-1:0] gear_age;
   dfe_wide_t step_wide;
 
   // MSE and activity
@@ -165,6 +168,7 @@ module hek_dfe
   logic [WindowWidth-1:0] act_count_q;
   logic [WindowWidth:0] act_count_sum;
   logic act_active_q;
+  logic past_hold_q;
   logic window_end;
   logic window_end_q;
   logic status_valid_q;
@@ -327,17 +331,19 @@ module hek_dfe
   // We take the symbol count from the FFE, which has finished the pass of symbol m when
   // z[m] arrives and so counts m + 1 - m_c. The pass after symbol m applies err[m-1].
   // A frozen pass, and one driven by an error of the hold at the start, uses the largest
-  // shift, whose step is zero.
+  // shift, whose step is zero. That also covers the master's gear age, which wraps
+  // below m_c + 7170.
 
   assign lms_hold = ffe_age_i <= (ctl_i.role ? GearAgeWidth'(EqHoldSymbols + 1) :
       GearAgeWidth'(MasterHoldSymbols + 1));
+  assign gear_age = ffe_age_i - (ctl_i.role ? GearAgeWidth'(UpdateAgeLag) :
+      GearAgeWidth'(UpdateAgeLag + MasterGearOffset));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_shift_q <= '1;
     end else if (start_update) begin
-      step_shift_q <= cfg_i.dfe_freeze || lms_hold ? '1 :
-          gear_shift(cfg_i.dfe_gears, ffe_age_i - GearAgeWidth'(2'd2));
+      step_shift_q <= cfg_i.dfe_freeze || lms_hold ? '1 : gear_shift(cfg_i.dfe_gears, gear_age);
     end
   end
 
@@ -579,9 +585,23 @@ module hek_dfe
     end
   end
 
+  // no good symbol inside the equalizer hold
+  // As for window_end, the FFE counts m + 1 - m_c here, so the flag and mse_q are both
+  // those of symbol m.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_hold_q <= 1'b0;
+    end else if (ctl_i.converge_start) begin
+      past_hold_q <= 1'b0;
+    end else if (slicer_valid_q) begin
+      past_hold_q <= ffe_age_i > (ctl_i.role ? GearAgeWidth'(EqHoldSymbols) :
+          GearAgeWidth'(MasterHoldSymbols));
+    end
+  end
+
   assign eq_status_o.valid = status_valid_q;
   assign eq_status_o.data = data_q;
-  assign eq_status_o.good = (mse_q < MseWidth'(cfg_i.data_thr)) && act_active_q;
+  assign eq_status_o.good = (mse_q < MseWidth'(cfg_i.data_thr)) && act_active_q && past_hold_q;
   assign eq_status_o.loss = (mse_q > MseWidth'(cfg_i.loss_thr)) || (window_end_q && !act_active_q);
 
   // Coefficient readback
@@ -651,6 +671,8 @@ module hek_dfe
                error_sign_q, update_symbol[bank]) != 2'sd0 && tail[bank] == head[bank])
   end
 
+  `HEK_COVER(c_good_but_held,
+             status_valid_q && !past_hold_q && act_active_q && (mse_q < MseWidth'(cfg_i.data_thr)))
   `HEK_COVER(c_read_rotation, start_read)
   `HEK_COVER(c_pass_pending, pass_pending_q)
   `HEK_COVER(c_window_active,

@@ -160,14 +160,16 @@ module hek_ffe
   // to the DFE too, whose activity windows need its low bits to wrap, so only the high
   // bits saturate.
   logic [GearAgeWidth-1:0] age_q;
-  logic [GearAgeWidth-1:0] lms_age;
+  logic [GearAgeWidth-1:0] gear_age;
   logic [HeadWidth-1:0] head_next;
   logic multiply_live_q;
   logic update_live_q;
   logic [GearAgeWidth-1:0] hold_end;
   logic lms_hold;
 
-  assign lms_age = age_q - GearAgeWidth'(LmsLag);
+  // The master's gear age wraps below m_c + 7168, where every update is held anyway.
+  assign gear_age = age_q - (ctl_i.role ? GearAgeWidth'(LmsLag) :
+      GearAgeWidth'(LmsLag + MasterGearOffset));
   assign head_next = head_q + HeadWidth'(rotate);
 
   // errors of the hold leave the taps alone
@@ -265,7 +267,7 @@ module hek_ffe
       update_shift_q <= '0;
     end else if (insert) begin
       update_sign_q  <= cfg_i.ffe_freeze || lms_hold ? '0 : err_head;
-      update_shift_q <= gear_shift(cfg_i.ffe_gears, lms_age);
+      update_shift_q <= gear_shift(cfg_i.ffe_gears, gear_age);
     end
   end
 

@@ -55,6 +55,8 @@ package hek_pkg;
   localparam int unsigned MasterHoldSymbols = 8192;
   localparam int unsigned MasterMeasurePairs = 256;
   localparam int unsigned MasterMeasureFirst = MasterHoldSymbols - MasterMeasurePairs;
+  // the master's FFE and DFE gears start where the slave's would after its own hold
+  localparam int unsigned MasterGearOffset = MasterHoldSymbols - EqHoldSymbols;
 
   typedef logic signed [1:0] hek_sym_t;
 

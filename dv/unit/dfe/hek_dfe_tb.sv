@@ -13,6 +13,7 @@ module hek_dfe_tb;
   localparam int DrainCycles = 12;
   localparam int SlaveHold = 1024;
   localparam int MasterHold = 8192;
+  localparam int MasterGearStart = 7168;
 
   // clock and reset
   logic clk;
@@ -112,6 +113,11 @@ module hek_dfe_tb;
     longint q_saturations;
     bit slave;
     longint held;
+    // symbols that only the hold kept from being good, by role, and hold ends where the
+    // last symbol of the hold and the first after it both had a low MSE and activity
+    longint good_but_held[2];
+    longint hold_edges[2];
+    bit last_held_low;
 
     static function int sat(longint value, int bits);
       longint high = (longint'(1) << (bits - 1)) - 1;
@@ -150,14 +156,20 @@ module hek_dfe_tb;
       mse = (1 << 20) - 1;
       act_count = 0;
       act_active = 0;
+      last_held_low = 0;
+    endfunction
+
+    function int hold_symbols();
+      return slave ? SlaveHold : MasterHold;
     endfunction
 
     // the update driven by err[k], with the configuration in force for it
     function void apply_update(ref int taps[1:NumTaps], input int k);
       int step;
       // the errors of the hold make no update
-      if (k < 0 || cfg_of[k+1].freeze || k < (slave ? SlaveHold : MasterHold)) return;
-      step = gear_step(cfg_of[k+1].gears, k);
+      if (k < 0 || cfg_of[k+1].freeze || k < hold_symbols()) return;
+      // the master's gears count from m_c + 7168
+      step = gear_step(cfg_of[k+1].gears, slave ? k : k - MasterGearStart);
       for (int i = 1; i <= NumTaps; i++) begin
         int next = sat(longint'(taps[i]) + sgn(err_of[k]) * hist(k - i) * step, 16);
         if (next != taps[i] + sgn(err_of[k]) * hist(k - i) * step) saturations++;
@@ -194,7 +206,12 @@ module hek_dfe_tb;
         act_count  = 0;
       end
       s.mse  = mse;
-      s.good = (mse < data_thr) && act_active;
+      s.good = (mse < data_thr) && act_active && age >= hold_symbols();
+      if ((mse < data_thr) && act_active) begin
+        if (age < hold_symbols()) good_but_held[slave]++;
+        if (age == hold_symbols() && last_held_low) hold_edges[slave]++;
+      end
+      last_held_low = (mse < data_thr) && act_active && age == hold_symbols() - 1;
       s.loss = (mse > loss_thr) || (window_end && !act_active);
       if (slave && age >= 2 && age - 2 < SlaveHold && err_of[age-2] != 0) held++;
       apply_update(b, age - 2);
@@ -560,6 +577,8 @@ module hek_dfe_tb;
     for (int i = 0; i < 40; i++) step_cycle(0, 0);
 
     // random PAM3-like traffic with gear changes, CONVERGE past the master's hold, then DATA
+    // (gear 0 to m_c + 9215 and gear 1 to m_c + 9727 in master mode)
+    cfg_next.dfe_gears = '{g2: 8'h03, g1: 8'h91, g0: 8'hB0};
     converge_start();
     z_mode = 0;
     data_pairs = 0;
@@ -583,9 +602,12 @@ module hek_dfe_tb;
     run_symbols(2);
     stop_stream(PhIdle, 60);
 
-    // a second start in slave mode, saturating taps and then the slicer
+    // a second start in slave mode, saturating taps and then the slicer, with thresholds
+    // that let the hold alone decide the good flag
     cfg_next = CfgReset;
     cfg_next.dfe_gears = '{g2: 8'h00, g1: 8'h00, g0: 8'hF0};
+    cfg_next.act_min = 8'd0;
+    cfg_next.data_thr = 16'hFFFF;
     role_next = 1'b1;
     converge_start();
     data_pairs = 0;
@@ -639,6 +661,14 @@ module hek_dfe_tb;
     check(model.saturations > 0 && model.q_saturations > 0, "saturation reached in the model");
     check(pcs_seen > 1000, "decisions delivered");
     check(model.held > 1000, "errors held in slave mode");
+    check(model.good_but_held[0] > 0 && model.good_but_held[1] > 0,
+          "symbols kept from being good by the hold in both modes");
+    check(model.hold_edges[0] > 0 && model.hold_edges[1] > 0,
+          "good symbols starting exactly at the hold end in both modes");
+    $display("hek_dfe_tb: %0d master and %0d slave symbols kept from being good by the hold",
+             model.good_but_held[0], model.good_but_held[1]);
+    $display("hek_dfe_tb: %0d master and %0d slave hold ends with good symbols on both sides",
+             model.hold_edges[0], model.hold_edges[1]);
     $display(
         "hek_dfe_tb: %0d symbols, %0d decisions (%0d after a late slot start), %0d readbacks, %0d tap and %0d slicer saturations",
         symbols_sent, pcs_seen, late_delivered, readbacks, model.saturations, model.q_saturations);

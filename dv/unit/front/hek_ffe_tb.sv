@@ -9,6 +9,7 @@ module hek_ffe_tb;
   localparam int unsigned StoppedBound = 20;
   localparam int SlaveHold = 1024;
   localparam int MasterHold = 8192;
+  localparam int MasterGearStart = 7168;
   localparam int MeasureFirst = 7936;
   localparam int MeasurePairs = 256;
   localparam int MeasureEnd = MeasureFirst + MeasurePairs;
@@ -64,6 +65,7 @@ module hek_ffe_tb;
   bit slave_run = 1'b0;
   int held_updates = 0;
   int updates_after_hold = 0;
+  int master_gear_updates[3] = '{0, 0, 0};
   longint cycle = 0;
   longint insert_cycle = 0;
   int run_main_tap;
@@ -95,12 +97,25 @@ module hek_ffe_tb;
     return r_hist[n][1-i%2];
   endfunction
 
-  function automatic int gear_of(hek_gears_t g, longint age);
+  function automatic int gear_index(hek_gears_t g, longint age);
     longint end0 = longint'(1) <<< g.g0.dur;
     longint end1 = end0 + (longint'(1) <<< g.g1.dur);
-    if (age < end0) return int'(g.g0.shift);
-    if (age < end1) return int'(g.g1.shift);
-    return int'(g.g2.shift);
+    if (age < end0) return 0;
+    if (age < end1) return 1;
+    return 2;
+  endfunction
+
+  function automatic int gear_of(hek_gears_t g, longint age);
+    case (gear_index(g, age))
+      0: return int'(g.g0.shift);
+      1: return int'(g.g1.shift);
+      default: return int'(g.g2.shift);
+    endcase
+  endfunction
+
+  // the master's gears count from m_c + 7168, the slave's from m_c
+  function automatic longint gear_age(int k);
+    return slave_run ? longint'(k) : longint'(k) - MasterGearStart;
   endfunction
 
   function automatic longint absval(longint value);
@@ -146,7 +161,7 @@ module hek_ffe_tb;
 
   // the words after the update driven by err[k]
   function automatic void updated_taps(int k, ref longint next[NumFfeTaps]);
-    int shift = gear_of(gears_hist[k+2], longint'(k));
+    int shift = gear_of(gears_hist[k+2], gear_age(k));
     for (int i = 0; i < NumFfeTaps; i++) begin
       if (k >= 0 && !freeze_hist[k+2] && !held(k)) begin
         next[i] = sat(
@@ -225,6 +240,9 @@ module hek_ffe_tb;
         next = taps;
         updated_taps(m - 2, next);
         if (m >= 2 && slave_run && held(m - 2) && err_hist[m-2] != 0) held_updates++;
+        if (m >= 2 && !slave_run && !held(m - 2) && !freeze_hist[m] && err_hist[m-2] != 0) begin
+          master_gear_updates[gear_index(gears_hist[m], gear_age(m - 2))]++;
+        end
         for (int i = 0; i < NumFfeTaps; i++) begin
           if (next[i] != taps[i]) updates++;
           if (next[i] != taps[i] && slave_run) updates_after_hold++;
@@ -509,16 +527,17 @@ module hek_ffe_tb;
     reset_all();
     monitor_on = 1'b1;
 
-    // run 3: after the reset, a fresh start with the history cleared
+    // run 3: after the reset, a fresh start with the history cleared, and every gear used
+    // after the master's hold (gear 0 to m_c + 9215, gear 1 to m_c + 9279)
     cfg = CfgReset;
     cfg.ffe_gears = '{
-        g0: '{dur: 4'd3, shift: 4'd2},
-        g1: '{dur: 4'd5, shift: 4'd5},
+        g0: '{dur: 4'd11, shift: 4'd2},
+        g1: '{dur: 4'd6, shift: 4'd5},
         g2: '{dur: 4'd0, shift: 4'd9}
     };
     phase0_weak = 1'b1;
     converge(NumFfeTaps - 1);
-    drive_symbols(MasterHold + 100, 1'b1, -1);
+    drive_symbols(MasterHold + 1200, 1'b1, -1);
     drive_cut_pair(1'b1);
     phase0_weak = 1'b0;
     repeat (30) @(posedge clk);
@@ -545,7 +564,8 @@ module hek_ffe_tb;
     if (saturated_high == 0 || saturated_low == 0 || saturated_z == 0 || checked_reads < 25
         || updates == 0 || held_updates < 500 || updates_after_hold == 0 || main_tap_moves == 0
         || main_tap_kept == 0 || deferred_pairs < 2 || checked_detectors < 2000
-        || measure_terms < 2 * 2 * MeasurePairs) begin
+        || measure_terms < 2 * 2 * MeasurePairs || master_gear_updates[0] == 0
+        || master_gear_updates[1] == 0 || master_gear_updates[2] == 0) begin
       $error(
           "too little covered: %0d and %0d taps saturated, %0d z saturated, %0d reads, %0d updates",
           saturated_high, saturated_low, saturated_z, checked_reads, updates);
@@ -556,6 +576,8 @@ module hek_ffe_tb;
         checked_z, checked_reads, updates, saturated_high, saturated_low, saturated_z);
     $display("hek_ffe_tb: slave mode, %0d errors held, %0d tap changes after the hold",
              held_updates, updates_after_hold);
+    $display("hek_ffe_tb: master mode, %0d, %0d and %0d updates in gears 0, 1 and 2",
+             master_gear_updates[0], master_gear_updates[1], master_gear_updates[2]);
     $display("hek_ffe_tb: master mode, main tap moved %0d and kept %0d times; %0d detector products, %0d deferred pairs",
              main_tap_moves, main_tap_kept, checked_detectors, deferred_pairs);
     if (errors == 0) $display("hek_ffe_tb: PASS");
