@@ -139,7 +139,9 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   if (tag == PH_CONVERGE) {
     uint32_t data_thr = hek_field(m->mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT);
     uint32_t hold_exp = hek_field(m->converge, HEK_CONVERGE_HOLD_EXP_MASK, HEK_CONVERGE_HOLD_EXP_SHIFT);
-    int good = (uint32_t)m->mse < data_thr && m->window_done && m->window_active;
+    long long eq_hold = m->role == 0 ? HEK_EQ_HOLD_MASTER : HEK_EQ_HOLD;
+    int good = (uint32_t)m->mse < data_thr && m->window_done && m->window_active &&
+               n - m->eq_first >= eq_hold;
     m->hold = good ? m->hold + 1 : 0;
     if (m->hold >= (1LL << hold_exp) && !m->data_due) {
       m->data_due = 1;
@@ -160,10 +162,11 @@ static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) 
   int sign = hek_sgn(m->err_ring[ring(k)]);
   long long age = k - m->eq_first;
   int held = age < (m->role == 0 ? HEK_EQ_HOLD_MASTER : HEK_EQ_HOLD);
+  long long gear_age = m->role == 0 ? age - HEK_GEAR_OFFSET_MASTER : age;
   int i;
   if (dfe_on) m->dfe_done = k;
   if (ffe_on && !held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
-    int shift = hek_m_gear_shift(m->ffe_gear, age);
+    int shift = hek_m_gear_shift(m->ffe_gear, gear_age);
     for (i = 0; i < HEK_FFE_TAPS; i++) {
       int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
       int32_t step = (u < 0 ? -u : u) >> shift;
@@ -172,7 +175,7 @@ static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) 
     }
   }
   if (dfe_on && !held && !(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
-    int shift = hek_m_gear_shift(m->dfe_gear, age);
+    int shift = hek_m_gear_shift(m->dfe_gear, gear_age);
     int step = shift >= 9 ? 0 : (256 >> shift);
     for (i = 1; i <= HEK_DFE_TAPS; i++) {
       set_dfe(m, i, (int32_t)hek_sat((int64_t)m->dfe[i] + sign * eq_d(m, k - i) * step, 16));

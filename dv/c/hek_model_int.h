@@ -73,6 +73,8 @@ enum {
 #define HEK_COEF_LOG 4096
 #define HEK_EQ_HOLD 1024
 #define HEK_EQ_HOLD_MASTER 8192
+/* the master's FFE and DFE gears count from m_c + 7168 */
+#define HEK_GEAR_OFFSET_MASTER (HEK_EQ_HOLD_MASTER - HEK_EQ_HOLD)
 #define HEK_STEP_RING 4
 #define HEK_ARM_BLOCKS 512
 #define HEK_MEASURE_PAIRS 256

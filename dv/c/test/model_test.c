@@ -812,6 +812,39 @@ static void test_irq(void) {
   CHECK(value == 0, "W1C of clear bits left 0x%08x", value);
 }
 
+/* The first DATA slot from our own count on the slicer stream of m_c to last, with the
+   reset HEK_CONVERGE and HEK_MSE_THR: symbol m is good when mse after m is below
+   DATA_THR, the latest completed activity window was active, and m - m_c is at least
+   hold. -1 when the count never reaches 2^HOLD_EXP. */
+static long long expected_data(long long mc, long long hold, long long last) {
+  const long long data_thr = HEK_MSE_THR_RESET & HEK_MSE_THR_DATA_THR_MASK;
+  const long long act_min =
+      (HEK_CONVERGE_RESET & HEK_CONVERGE_ACT_MIN_MASK) >> HEK_CONVERGE_ACT_MIN_SHIFT;
+  const int hold_exp =
+      (int)((HEK_CONVERGE_RESET & HEK_CONVERGE_HOLD_EXP_MASK) >> HEK_CONVERGE_HOLD_EXP_SHIFT);
+  long long mse = (1 << 20) - 1;
+  long long activity = 0;
+  long long good_run = 0;
+  int active = 0;
+  long long m;
+  for (m = mc; m <= last; m++) {
+    long long e = err_of[m] >= 0 ? err_of[m] / 16 : -((-err_of[m] + 15) / 16);
+    if (e > 1023) e = 1023;
+    if (e < -1024) e = -1024;
+    mse += (long long)floor((double)(e * e - mse) / 64.0);
+    if (mse < 0) mse = 0;
+    if (mse > (1 << 20) - 1) mse = (1 << 20) - 1;
+    if (d_of[m] != 0) activity++;
+    if ((m - mc) % 256 == 255) {
+      active = activity >= act_min;
+      activity = 0;
+    }
+    good_run = mse < data_thr && active && m - mc >= hold ? good_run + 1 : 0;
+    if (good_run == 1LL << hold_exp) return m + 3;
+  }
+  return -1;
+}
+
 /* a far end that starts at CONVERGE: DATA entry and decisions against the sent symbols */
 static void test_link(void) {
   long long converge;
@@ -843,11 +876,14 @@ static void test_link(void) {
   CHECK(hek_model_phase() == 6, "no DATA, phase %d cause %d", hek_model_phase(),
         hek_model_cause());
   printf("DATA %lld slots after CONVERGE, mse %d\n", data - converge, hek_model_mse());
-  /* the earliest DATA entry: a full activity window, then 2^HOLD_EXP good symbols, then 3 slots */
-  CHECK(data - converge >= 256 + 1024 - 1 + 3, "DATA after only %lld slots", data - converge);
+  /* a master's earliest DATA slot is m_c + 8192 + 2^HOLD_EXP + 2 */
+  CHECK(data - converge >= 8192 + 1024 + 2, "DATA after only %lld slots", data - converge);
+  CHECK(data == expected_data(converge, 8192, data),
+        "DATA at m_c + %lld, our count gives m_c + %lld", data - converge,
+        expected_data(converge, 8192, data) - converge);
   run(20000 * 10);
   CHECK(got_count > 19000, "%lld decisions delivered", got_count);
-  for (delay = 0; delay < 3000 && best_delay < 0; delay++) {
+  for (delay = 0; delay < 20000 && best_delay < 0; delay++) {
     int match = 1;
     for (i = 0; i < 64 && match; i++) {
       if (delay + i >= far_count || far_sent[delay + i] != got[i]) match = 0;
@@ -1412,18 +1448,26 @@ static void take_words(struct eq_words *w) {
 
 static int sign_of(long long value) { return value > 0 ? 1 : (value < 0 ? -1 : 0); }
 
-/* shift of the gear for age m - m_c, from the three {DUR, SHIFT} bytes */
-static int gear_of(unsigned gears, long long age) {
+#define DEFAULT_GEARS 0x0006C4A2u
+/* the master's FFE and DFE gear ages count from m_c + 7168 */
+#define MASTER_GEAR_START 7168
+
+/* gear 0, 1 or 2 for an age, from the three {DUR, SHIFT} bytes */
+static int gear_index(unsigned gears, long long age) {
   long long end0 = 1LL << ((gears >> 4) & 15u);
   long long end1 = end0 + (1LL << ((gears >> 12) & 15u));
-  if (age < end0) return (int)(gears & 15u);
-  if (age < end1) return (int)((gears >> 8) & 15u);
-  return (int)((gears >> 16) & 15u);
+  if (age < end0) return 0;
+  if (age < end1) return 1;
+  return 2;
 }
 
-/* the FFE update driven by err[k], default gears */
-static void ffe_step(int *f, long long mc, long long k) {
-  int shift = gear_of(0x0006C4A2u, k - mc);
+static int gear_of(unsigned gears, long long age) {
+  return (int)((gears >> (8 * gear_index(gears, age))) & 15u);
+}
+
+/* the FFE update driven by err[k] in the gear of age gear_age */
+static void ffe_step(int *f, long long mc, long long k, unsigned gears, long long gear_age) {
+  int shift = gear_of(gears, gear_age);
   int i;
   for (i = 0; i < 16; i++) {
     long long u = tap_input(mc, k, i);
@@ -1432,9 +1476,9 @@ static void ffe_step(int *f, long long mc, long long k) {
   }
 }
 
-/* the DFE update driven by err[k]; dfe[i] is b[i + 1] */
-static void dfe_step(int *b, long long mc, long long k) {
-  int shift = gear_of(0x0006C4A2u, k - mc);
+/* the DFE update driven by err[k] in the gear of age gear_age; dfe[i] is b[i + 1] */
+static void dfe_step(int *b, long long mc, long long k, unsigned gears, long long gear_age) {
+  int shift = gear_of(gears, gear_age);
   int i;
   for (i = 1; i <= 48; i++) {
     int d = k - i >= mc ? d_of[k - i] : 0;
@@ -1492,11 +1536,11 @@ static void test_eq_exit(void) {
   CHECK(err_of[n - 2] != 0 && err_of[n - 1] != 0, "zero errors at the end of CONVERGE");
   memcpy(f, at[j - 1].ffe, sizeof(f));
   memcpy(b, at[j - 1].dfe, sizeof(b));
-  ffe_step(f, mc, n - 2);
-  dfe_step(b, mc, n - 2);
+  ffe_step(f, mc, n - 2, DEFAULT_GEARS, n - 2 - mc - MASTER_GEAR_START);
+  dfe_step(b, mc, n - 2, DEFAULT_GEARS, n - 2 - mc - MASTER_GEAR_START);
   CHECK(words_match(f, at[j].ffe, 16) && words_match(b, at[j].dfe, 48),
         "STOP: words at slot N + 1 differ from the update by err[N - 2]");
-  dfe_step(b, mc, n - 1);
+  dfe_step(b, mc, n - 1, DEFAULT_GEARS, n - 1 - mc - MASTER_GEAR_START);
   CHECK(words_match(f, at[j + 1].ffe, 16) && words_match(b, at[j + 1].dfe, 48),
         "STOP: words at slot N + 2 differ from the DFE update by err[N - 1] alone");
   CHECK(words_match(f, at[j + 2].ffe, 16) && words_match(b, at[j + 2].dfe, 48),
@@ -1514,9 +1558,142 @@ static void test_eq_exit(void) {
   take_words(&at[1]);
   memcpy(f, at[0].ffe, sizeof(f));
   memcpy(b, at[0].dfe, sizeof(b));
-  dfe_step(b, mc, n - 1);
+  dfe_step(b, mc, n - 1, DEFAULT_GEARS, n - 1 - mc - MASTER_GEAR_START);
   CHECK(words_match(f, at[1].ffe, 16) && words_match(b, at[1].dfe, 48),
         "strobe loss: words differ from the DFE update by err[N - 1] alone");
+}
+
+/* Every FFE and DFE update from the end of the equalizer hold through both gear changes,
+   against our own update on the observed streams. The master's gear ages count from
+   m_c + 7168 and the slave's from m_c. */
+static void test_gears(int role) {
+  /* FFE: 2048 symbols at shift 3, 1024 at shift 5, then shift 7 */
+  const unsigned ffe_gears = 0x0007A5B3u;
+  /* DFE: 4096 symbols at shift 1, 512 at shift 3, then shift 5 */
+  const unsigned dfe_gears = 0x000593C1u;
+  const long long hold = role == 0 ? 8192 : 1024;
+  const long long gear_start = role == 0 ? MASTER_GEAR_START : 0;
+  const long long last = gear_start + 4096 + 512 + 16;
+  struct eq_words before;
+  struct eq_words after;
+  int f[16];
+  int b[48];
+  long long moved[2][3] = {{0, 0, 0}, {0, 0, 0}};
+  long long wrong_ffe = -1;
+  long long wrong_dfe = -1;
+  long long mc;
+  long long s;
+
+  start_over();
+  offset = 1.0;
+  echo[0] = 100.0;
+  noise = 2.0;
+  far_amplitude = 100.0;
+  run(40);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_RESID, 0x0070FFFFu);
+  write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
+  write_reg(HEK_AGC, 0x012C4010u);
+  write_reg(HEK_FFE_GEAR, ffe_gears);
+  write_reg(HEK_DFE_GEAR, dfe_gears);
+  write_reg(PEER_ADDR, 0x00204001u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  if (role == 1) stand_in_probe();
+  run_until_phase(4, 4000000);
+  far_on = 2;
+  if (role == 0) hold_threshold();
+  run_until_phase(5, 400000);
+  CHECK(hek_model_phase() == 5, "gears, role %d: no CONVERGE", role);
+  mc = phase_start[5];
+
+  /* the update driven by err[k] lands at slot k + 3, the first one at m_c + hold + 3 */
+  run_to_slot(mc + hold + 2);
+  take_words(&before);
+  CHECK(taps_at_start(2), "gears, role %d: taps moved inside the hold", role);
+  for (s = mc + hold + 3; s <= mc + last + 3; s++) {
+    long long k = s - 3;
+    int i;
+    run_to_slot(s);
+    take_words(&after);
+    CHECK(after.slot == s, "gears, role %d: words taken at slot %lld, not %lld", role, after.slot,
+          s);
+    memcpy(f, before.ffe, sizeof(f));
+    memcpy(b, before.dfe, sizeof(b));
+    ffe_step(f, mc, k, ffe_gears, k - mc - gear_start);
+    dfe_step(b, mc, k, dfe_gears, k - mc - gear_start);
+    if (wrong_ffe < 0 && !words_match(f, after.ffe, 16)) wrong_ffe = k - mc;
+    if (wrong_dfe < 0 && !words_match(b, after.dfe, 48)) wrong_dfe = k - mc;
+    for (i = 0; i < 16; i++) {
+      if (f[i] != before.ffe[i]) {
+        moved[0][gear_index(ffe_gears, k - mc - gear_start)]++;
+        break;
+      }
+    }
+    for (i = 0; i < 48; i++) {
+      if (b[i] != before.dfe[i]) {
+        moved[1][gear_index(dfe_gears, k - mc - gear_start)]++;
+        break;
+      }
+    }
+    before = after;
+  }
+  CHECK(wrong_ffe < 0, "gears, role %d: FFE words differ after the update by err[m_c + %lld]", role,
+        wrong_ffe);
+  CHECK(wrong_dfe < 0, "gears, role %d: DFE words differ after the update by err[m_c + %lld]", role,
+        wrong_dfe);
+  CHECK(moved[0][0] > 0 && moved[0][1] > 0 && moved[0][2] > 0 && moved[1][0] > 0 &&
+            moved[1][1] > 0 && moved[1][2] > 0,
+        "gears, role %d: not every gear made an update (FFE %lld %lld %lld, DFE %lld %lld %lld)",
+        role, moved[0][0], moved[0][1], moved[0][2], moved[1][0], moved[1][1], moved[1][2]);
+
+  printf("gears, role %d: FFE and DFE words checked after err[m_c + %lld] to err[m_c + %lld]\n",
+         role, hold, last);
+}
+
+/* A line whose unit main tap already gives a low mse: DATA against our good-symbol count,
+   which without the hold term would have reached DATA earlier. The AGC code is fixed at
+   19, which puts this far end near the slicer levels. */
+static void test_data_hold(int role) {
+  const long long hold = role == 0 ? 8192 : 1024;
+  long long mc;
+  long long data;
+  long long unheld;
+
+  start_over();
+  offset = 1.0;
+  echo[0] = 100.0;
+  noise = 2.0;
+  far_amplitude = 100.0;
+  run(40);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_RESID, 0x0070FFFFu);
+  write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
+  write_reg(HEK_AGC, 0x012C0013u);
+  write_reg(PEER_ADDR, 0x00204001u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  if (role == 1) stand_in_probe();
+  run_until_phase(4, 4000000);
+  /* a slave that loads its EC with this far end on starts CONVERGE with a high mse */
+  if (role == 0) {
+    far_on = 2;
+    hold_threshold();
+  }
+  run_until_phase(5, 400000);
+  far_on = 2;
+  CHECK(hek_model_phase() == 5, "DATA hold, role %d: no CONVERGE", role);
+  mc = phase_start[5];
+  run_until_phase(6, 60000 * 10);
+  CHECK(hek_model_phase() == 6, "DATA hold, role %d: no DATA, phase %d", role, hek_model_phase());
+  data = phase_start[6];
+  unheld = expected_data(mc, 0, data);
+  printf("DATA hold, role %d: DATA at m_c + %lld, without the hold term m_c + %lld, mse %d\n", role,
+         data - mc, unheld - mc, hek_model_mse());
+  CHECK(data - mc >= hold + 1024 + 2, "DATA hold, role %d: DATA at m_c + %lld", role, data - mc);
+  CHECK(data == expected_data(mc, hold, data),
+        "DATA hold, role %d: DATA at m_c + %lld, our count gives m_c + %lld", role, data - mc,
+        expected_data(mc, hold, data) - mc);
+  CHECK(unheld >= 0 && unheld < data,
+        "DATA hold, role %d: the line was not good early enough to test the hold term", role);
 }
 
 /* a slot cut short by an extra strobe: no estimate, no update, no TDR result */
@@ -1620,6 +1797,10 @@ int main(void) {
   test_main_tap(2, 0);
   test_main_tap(3, 1);
   test_eq_exit();
+  test_gears(0);
+  test_gears(1);
+  test_data_hold(0);
+  test_data_hold(1);
   test_cut_slot();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
