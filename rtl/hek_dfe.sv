@@ -332,7 +332,7 @@ module hek_dfe
   // z[m] arrives and so counts m + 1 - m_c. The pass after symbol m applies err[m-1].
   // A frozen pass, and one driven by an error of the hold at the start, uses the largest
   // shift, whose step is zero. That also covers the master's gear age, which wraps
-  // below m_c + 7170.
+  // early in its hold.
 
   assign lms_hold = ffe_age_i <= (ctl_i.role ? GearAgeWidth'(EqHoldSymbols + 1) :
       GearAgeWidth'(MasterHoldSymbols + 1));
