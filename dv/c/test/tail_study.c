@@ -23,6 +23,14 @@
 #define STUDY_RESID 0x007AFFFFu
 #define STUDY_CONVERGE 0x00400AFFu
 
+/* HOLD takes its loud blocks against RESID_THR as well, so the threshold goes
+   back to its reset value at HOLD entry. Otherwise no block can be loud and
+   HOLD times out. */
+#define HOLD_RESID ((STUDY_RESID & ~HEK_RESID_THR_MASK) | (HEK_RESID_RESET & HEK_RESID_THR_MASK))
+
+/* two loud blocks end HOLD, as in the single-instance testbench */
+#define STUDY_PEER 0x00024002u
+
 enum design { DESIGN_OFF, DESIGN_FLOAT, DESIGN_FIXED, DESIGN_CEILING };
 
 static const char *const design_names[] = {"off", "float", "fixed", "ceiling"};
@@ -53,9 +61,11 @@ static struct {
 
   long long probe_slot;
   long long filter_slot;
+  long long hold_slot;
   long long converge_slot;
   long long last_slot;
   int ctrl_due;
+  int resid_due;
 
   /* ERLE windows: 0 initial (EC frozen), 1 after LMS */
   int window_open[2];
@@ -234,10 +244,13 @@ static void on_slot(long long slot, int phase) {
     sim.ctrl &= ~HEK_CTRL_EC_FREEZE_MASK;
     sim.ctrl_due = 1;
   }
-  if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) {
-    sim.converge_slot = slot;
+  /* the master waits in HOLD for the far end's blocks */
+  if (phase == HEK_PHASE_HOLD && sim.hold_slot < 0) {
+    sim.hold_slot = slot;
+    sim.resid_due = 1;
     hek_chan_config("far_start", (double)sim.cycle / 10.0);
   }
+  if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) sim.converge_slot = slot;
   if (sim.converge_slot >= 0 && slot == sim.converge_slot + opt.symbols) window_start(1);
   if (sim.window_open[1] && slot == sim.converge_slot + opt.symbols + opt.window) window_end(1);
   sim.last_slot = slot;
@@ -309,6 +322,7 @@ int main(int argc, char **argv) {
   sim.rng = 0x9E3779B97F4A7C15ULL ^ (uint64_t)(uint32_t)opt.seed * 0x100000001B3ULL;
   sim.probe_slot = -1;
   sim.filter_slot = -1;
+  sim.hold_slot = -1;
   sim.converge_slot = -1;
   sim.ctrl = HEK_CTRL_RESET;
   sim.latency = (int)HEK_GET(sim.ctrl, HEK_CTRL_CONV_LATENCY);
@@ -337,6 +351,7 @@ int main(int argc, char **argv) {
   for (i = 0; i < 16; i++) run_cycle();
   write_both(HEK_RESID, STUDY_RESID);
   write_both(HEK_CONVERGE, STUDY_CONVERGE);
+  write_both(HEK_PEER, STUDY_PEER);
   write_both(HEK_CTRL, sim.ctrl);
   write_both(HEK_TRAIN, HEK_SET(HEK_TRAIN_START, 1) | HEK_SET(HEK_TRAIN_RETRIES, 0));
 
@@ -346,6 +361,10 @@ int main(int argc, char **argv) {
     if (sim.ctrl_due) {
       sim.ctrl_due = 0;
       write_both(HEK_CTRL, sim.ctrl);
+    }
+    if (sim.resid_due) {
+      sim.resid_due = 0;
+      write_both(HEK_RESID, HOLD_RESID);
     }
     if (sim.converge_slot < 0 && sim.probe_slot >= 0 && sim.last_slot > sim.probe_slot + CONVERGE_LIMIT) break;
     if (sim.converge_slot >= 0 && hek_model_phase() != HEK_PHASE_CONVERGE && hek_model_phase() != HEK_PHASE_DATA) {
