@@ -991,8 +991,10 @@ In CONVERGE and DATA an FFE or DFE word is captured within two slots of the
 request. In the other phases it is captured within 20 cycles. When the strobes stop
 in CONVERGE or DATA, the capture follows the FAIL that strobe loss brings. The DFE
 taps are cleared eight cycles after reset, so a DFE readback before the first
-CONVERGE returns 0. The EC capture bound is given with the echo canceller's
-TDR scan above.
+CONVERGE returns 0. The EC bank words are cleared in the first nine cycles after
+reset, so an EC readback before the first correlation pass also returns 0, and a
+request made during the clear is captured after it. The EC capture bound is given
+with the echo canceller's TDR scan above.
 
 Interrupt
 ~~~~~~~~~

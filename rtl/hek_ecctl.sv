@@ -206,6 +206,9 @@ module hek_ecctl
   logic first_q;
   logic wrong_first;
 
+  // bank clear after reset
+  logic cleared_q;
+
   // plan of the current slot; ctl_i is stable from slot cycle 0
   assign plan = plan_of(ctl_i.phase, ctl_i.slot_index, ctl_i.conv_latency);
   assign next_index = ctl_i.slot_index + SlotIndexWidth'(ctl_i.slot_index != '1);
@@ -487,7 +490,7 @@ module hek_ecctl
   // Readback: the word is captured through the tree when it is at the head and the tree
   // is free. In slots without a pass, and once strobes stop, the banks spin eight times.
   assign tree_busy = next_pass inside {PassFilter, PassSum, PassTdr};
-  assign read_capture = read_pending_q && head_next == read_index_q[WordIndexWidth-1:0]
+  assign read_capture = cleared_q && read_pending_q && head_next == read_index_q[WordIndexWidth-1:0]
       && (!tree_busy || (next_pass == PassTdr && lane_next == read_index_q[7:WordIndexWidth]));
   assign read_target = next_pass != PassTdr && !slot_end && slot_i.slot_cycle == 4'(PassCycles);
   assign strobes_stopped = !slot_end
@@ -592,6 +595,22 @@ module hek_ecctl
     step_d.cmd.echo_valid = echo0_next || echo1_next;
     step_d.cmd.echo_phase = echo1_next;
     step_d.cmd.echo_zero  = !filter_q;
+
+    // The bank words have no reset, so the first eight cycles shift zeros in through the ALU
+    // to give a readback before the first correlation pass a defined value.
+    if (!cleared_q) begin
+      step_d.cmd.shift = 1'b1;
+      step_d.cmd.first = 1'b1;
+    end
+  end
+
+  // the head index counts the clear shifts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cleared_q <= 1'b0;
+    end else if (head_next == '1) begin
+      cleared_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -676,6 +695,7 @@ module hek_ecctl
   `HEK_ASSERT(a_plan_predicted, slot_i.slot_start && slot_seen_q && plan != PassNone |-> $past
                                 (plan_next_q) == plan)
   `HEK_ASSERT(a_update_alone, update_next |-> next_pass == PassNone)
+  `HEK_ASSERT(a_clear_alone, !cleared_q |-> next_pass == PassNone && !update_next)
   // both update errors of a slot are formed from the same residuals
   `HEK_ASSERT(a_resid_not_before_update,
               resid_i.valid && lms_slot |-> slot_i.slot_cycle != 4'(PassCycles - 1))

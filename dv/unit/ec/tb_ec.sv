@@ -506,8 +506,11 @@ module tb_ec;
     sample = next_sample;
   endtask
 
-  // the reset drops every pending estimate, residual and readback
+  // The reset drops every pending estimate, residual and readback, the phase machine
+  // returns to IDLE, and the banks are cleared with the head back at word 0.
   function automatic void flush_front();
+    for (int tap = 0; tap < NumEcTaps; tap++) word[tap] = 0;
+    head = 0;
     sample_queue_y.delete();
     sample_queue_phase.delete();
     sample_queue_slot.delete();
@@ -519,6 +522,8 @@ module tb_ec;
     read_busy = 1'b0;
     read_answered = 1'b0;
     slot_phase[slots-1] = PhIdle;
+    ctl.phase = PhIdle;
+    ctl.slot_index = '0;
     front_muted = 1'b1;
   endfunction
 
@@ -598,7 +603,7 @@ module tb_ec;
         tx.symbol = hek_sym_t'(slot_x[s]);
       end
       if (s == reset_slot && cycle == reset_cycle) reset_cycles = 2;
-      if (s == reset_slot && cycle == reset_cycle + 2) request_read(draw(NumEcTaps), 1'b0);
+      if (s == reset_slot && cycle == reset_cycle + 2) request_read(draw(NumEcTaps), 1'b1);
       if (allow_read && !read_busy && cycle > 0 && draw(40) == 0) begin
         request_read(draw(NumEcTaps), read_value);
       end
@@ -776,9 +781,10 @@ module tb_ec;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // a readback straight after reset, with no slot seen yet
-    request_read(5, 1'b0);
+    // a readback straight after reset, with no slot seen yet, returns the cleared word
+    request_read(5, 1'b1);
     run_stopped(0);
+    check_banks("after the clear at reset");
 
     // a few idle slots, then the attempt
     for (int index = 0; index < 4; index++) begin
@@ -792,7 +798,7 @@ module tb_ec;
     run_stopped(16);
 
     // a second attempt at another latency, cut by a reset in the middle of a filter pass,
-    // with a readback in the first cycle after the reset
+    // with a readback of a cleared word in the first cycle after the reset
     latency = (latency + 3) % 8;
     cfg.conv_latency = LatencyWidth'(latency);
     ctl.conv_latency = LatencyWidth'(latency);
