@@ -118,15 +118,6 @@ Weaknesses
   finish.
 - The DFE and timing unit testbenches repeat the same checking and random number
   helpers, which could be shared.
-- Under the four-state simulator, ``reset_apb`` with seed 1 trips the RTL's own
-  ``a_read_known`` in ``hek_regs`` twice, so that run exits 1 although its
-  verdict is PASSED. The test writes ``HEK_COEF_SEL`` back to 0, which requests EC
-  tap 0 before any correlation pass has written the bank words, which have no
-  reset, so the captured word is unknown (in silicon, whatever the flops power up
-  with). The specification does not say what an EC readback returns before the
-  first correlation pass. Clearing the EC banks after reset, as the DFE does,
-  would fix it and is not made yet. The Verilator suite starts from random
-  two-state values and cannot see it.
 - The lane tail proof checks lane 0 of 24, and the two lane proofs take 80 to 110
   seconds each, over the one minute aimed at.
 - The phase of the far end printed by ``link2`` is taken at the end of the test,

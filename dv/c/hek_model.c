@@ -81,8 +81,9 @@ void hek_m_init(struct hek_model *m) {
   struct hek_queue queue[HEK_S_COUNT];
   struct hek_hooks hooks = m->hooks;
   int s;
-  /* Data storage (bank words, delay lines, TX history) is not reset in the
-     block. We clear it here, which is one legal start value. */
+  /* The block clears its EC and DFE bank words after reset. The FFE words,
+     delay lines and TX history are not reset, and we clear them here, which is
+     one legal start value. */
   for (s = 0; s < HEK_S_COUNT; s++) {
     on[s] = m->stream_on[s];
     queue[s] = m->queue[s];

@@ -1004,8 +1004,8 @@ task automatic test_readback();
   begin_test(StartupCycles + 300_000);
   far_follows_link = 1'b1;
   repeat (20) @(posedge clk);
-  // DFE words read 0 before the first CONVERGE, EC and FFE words are not yet defined
-  readback_phase("IDLE after reset", 1'b1, 1'b0, 1'b0, 1'b0);
+  // EC and DFE words read 0 after reset, FFE words are not yet defined
+  readback_phase("IDLE after reset", 1'b1, 1'b0, 1'b1, 1'b0);
   train_start();
   wait_phase(PhCorrelate, 20_000, reached);
   tb_check(reached, "CORRELATE not reached");
@@ -1036,7 +1036,7 @@ task automatic test_readback();
   expect_status("IDLE without strobes", int'(PhIdle));
   strobes_on = 1'b1;
   $display("readback: %0d captures checked against the model and the bounds", readbacks_done);
-  tb_check(readbacks_done == 45, $sformatf("%0d readbacks", readbacks_done));
+  tb_check(readbacks_done == 48, $sformatf("%0d readbacks", readbacks_done));
   require_streams("readback", '{SPhase, SDac, SResid, SSlicer});
 endtask
 
