@@ -16,9 +16,6 @@ module hek_lanes
 
   `include "hek_assert.svh"
 
-  localparam int unsigned SumWidth = WordWidth + 1;
-  localparam logic signed [WordWidth-1:0] WordMax = $signed({1'b0, {(WordWidth - 1) {1'b1}}});
-  localparam logic signed [WordWidth-1:0] WordMin = $signed({1'b1, {(WordWidth - 1) {1'b0}}});
   localparam int unsigned TreePairs = NumLanes / 2;
   localparam logic signed [AccWidth:0] AccMax = (AccWidth + 1)'((1 << (AccWidth - 1)) - 1);
   localparam logic signed [AccWidth:0] AccMin = -(AccWidth + 1)'(1 << (AccWidth - 1));
@@ -41,12 +38,22 @@ module hek_lanes
     logic signed [WordWidth-1:0] head;
     logic signed [WordWidth-1:0] base;
     logic signed [WordWidth-1:0] addend;
-    logic signed [SumWidth-1:0] sum;
+    logic [WordWidth-1:0] low;
+    logic carry;
+    logic [WordWidth-2:0] generate_bits;
+    logic [WordWidth-1:0] propagate_bits;
+    logic [WordWidth-1:0] carries;
+    logic top;
+    logic sign;
+    logic same;
     logic overflow;
+    logic keep;
+    logic set;
+    logic [WordWidth-1:0] value;
     logic signed [WordWidth-1:0] tail;
     logic load;
-    logic pick;
-    logic flip;
+    logic product;
+    logic selected;
 
     assign head = bank_q[lane][0];
 
@@ -58,16 +65,33 @@ module hek_lanes
     )) | (operand_inverse & $signed(
         {WordWidth{lane_cmd_i.minus[lane]}}
     ));
-    assign sum = SumWidth'(base) + SumWidth'(addend) + $signed(SumWidth'(lane_cmd_i.minus[lane]));
 
-    // The load pass writes twice the sum, which fits only if the top three bits agree.
-    assign overflow = sum[SumWidth-1] != sum[SumWidth-2]
-        || (load && sum[SumWidth-2] != sum[SumWidth-3]);
-    assign tail = overflow ? (sum[SumWidth-1] ? WordMin : WordMax) : load ? $signed(
-        {sum[SumWidth-3:0], 1'b0}
-    ) : $signed(
-        sum[WordWidth-1:0]
-    );
+    // The carries are written out as a majority per bit, which synthesis maps to a faster
+    // chain than the one it builds for a plus operator.
+    assign generate_bits = base[WordWidth-2:0] & addend[WordWidth-2:0];
+    assign propagate_bits = $unsigned(base ^ addend);
+    assign carries[0] = lane_cmd_i.minus[lane];
+    for (genvar bit_index = 0; bit_index < WordWidth - 1; bit_index++) begin : g_carry
+      assign carries[bit_index+1] = generate_bits[bit_index]
+          | (carries[bit_index] & (base[bit_index] | addend[bit_index]));
+    end
+    assign carry = carries[WordWidth-1];
+    assign low[WordWidth-2:0] = propagate_bits[WordWidth-2:0] ^ carries[WordWidth-2:0];
+    assign top = base[WordWidth-1] ^ addend[WordWidth-1] ^ carry;
+    assign low[WordWidth-1] = top;
+
+    // The sum's bits 28 and 27 (sign and top) come from the carry into the sign bit, so the
+    // saturation does not wait for a carry out. The load pass writes twice the sum, which
+    // fits only if the top three bits agree.
+    assign same = base[WordWidth-1] == addend[WordWidth-1];
+    assign sign = same ? base[WordWidth-1] : !carry;
+    assign overflow = (same && base[WordWidth-1] != carry) || (load && top != low[WordWidth-2]);
+    assign keep = !overflow;
+    assign set = overflow && !sign;
+    assign value = load ? {low[WordWidth-2:0], 1'b0} : low;
+    assign tail[WordWidth-1] = overflow ? sign : value[WordWidth-1];
+    assign tail[WordWidth-2:0] = (value[WordWidth-2:0] & {(WordWidth - 1){keep}})
+        | {(WordWidth - 1){set}};
 
     // bank
     always_ff @(posedge clk_i) begin
@@ -79,18 +103,21 @@ module hek_lanes
       end
     end
 
-    // tree input, negated as ones' complement with the +1 counted in borrow
-    assign pick = (lane_cmd_i.tree_op == TreeProduct
-                   && (lane_cmd_i.plus[lane] || lane_cmd_i.minus[lane]))
-        || (lane_cmd_i.tree_op == TreeSelect && lane_cmd_i.lane == LaneIndexWidth'(LaneIndex));
-    assign flip = lane_cmd_i.tree_op == TreeProduct && lane_cmd_i.minus[lane];
-    assign term[lane] = pick ? TreeWidth'($signed(
-        head[WordWidth-1:HeadLsb] ^ {CoefWidth{flip}}
-    )) : TreeWidth'(0);
-    assign borrow[lane] = pick && flip;
+    // Tree input, negated as ones' complement with the +1 counted in borrow. A product pass
+    // adds a zero operand, so the ALU's propagate bits are already the head with the lane's
+    // sign applied, and we take them from there instead of a second row of XOR gates.
+    assign product = lane_cmd_i.tree_op == TreeProduct
+        && (lane_cmd_i.plus[lane] || lane_cmd_i.minus[lane]);
+    assign selected = lane_cmd_i.tree_op == TreeSelect
+        && lane_cmd_i.lane == LaneIndexWidth'(LaneIndex);
+    assign term[lane] = TreeWidth'($signed(
+        (propagate_bits[WordWidth-1:HeadLsb] & {CoefWidth{product}})
+        | (head[WordWidth-1:HeadLsb] & {CoefWidth{selected}})
+    ));
+    assign borrow[lane] = product && lane_cmd_i.minus[lane];
 
     `HEK_ASSERT(a_word_no_wrap,
-                lane_cmd_i.shift && !$isunknown(sum) |-> tail[WordWidth-1] == sum[SumWidth-1])
+                lane_cmd_i.shift && !$isunknown({sign, top}) |-> tail[WordWidth-1] == sign)
   end
 
   // Reduction tree of 23 adders, balanced. Each adder and the accumulator take one borrow
