@@ -79,14 +79,19 @@ Weaknesses
 - The unit testbenches were written by the designers of their units from the
   specification. Their expected values are independent code, but not an
   independent reading. The top-level tests and the reference model are.
-- The cell area is 94.3% of the limit by ``make synth``, against the plan's
-  estimate of about 87.6%. It went from 97,034 to 94,279 NAND2 in this round, with
+- The cell area is 94.1% of the limit by ``make synth``, against the plan's
+  estimate of about 87.6%. It went from 97,034 to 94,122 NAND2 in this round, with
   HOLD, the slave's QUIET, the master-mode main tap and the lane command stage
   added, paid for by the lane ALU and tree, the Gardner product on the FFE
   multipliers and up to 32 bits behind one clock gate.
 - Synthesis aims at 85% of the period. At the full period it gives spare time back
   for area until its own layout estimate is just met, and the slack with ideal
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
+- With ideal clocks the thinnest path of ``make synth`` is now the load constant
+  in ``hek_ecctl`` (from the phase select through the ten-term sum into ``load_q``),
+  at +0.26 ns. It measured +0.24 to +0.77 ns in trial syntheses of nearby lane and
+  control RTL, against +1.11 to +1.37 ns for the lane ALU paths, so it is the next
+  one to restructure.
 - The layout carries about 6,700 hold delay cells, because the clock uncertainty of
   0.2 ns in the constraints also applies to hold. The constraint was not changed.
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
