@@ -89,9 +89,8 @@ Weaknesses
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
 - With ideal clocks the thinnest path of ``make synth`` is now the load constant
   in ``hek_ecctl`` (from the phase select through the ten-term sum into ``load_q``),
-  at +0.26 ns. It measured +0.24 to +0.77 ns in trial syntheses of nearby lane and
-  control RTL, against +1.11 to +1.37 ns for the lane ALU paths, so it is the next
-  one to restructure.
+  at +0.26 ns, against +1.37 ns for the lane ALU paths. Like the others it moves
+  with small changes to the RTL elsewhere, so it is the next one to restructure.
 - The layout carries about 6,700 hold delay cells, because the clock uncertainty of
   0.2 ns in the constraints also applies to hold. The constraint was not changed.
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
