@@ -6,6 +6,9 @@ module tb_ec;
   localparam int MaxSlots = 110000;
   localparam int ReadBoundSlots = 32;
   localparam int StoppedBoundCycles = 12;
+  // the specification's bound with strobes stopped, which also holds for a request made
+  // during the bank clear after reset
+  localparam int ClearBoundCycles = 20;
 
   typedef enum int {
     PlanNone,
@@ -86,6 +89,7 @@ module tb_ec;
   int converge_slot;
   int echo_tap[2 * EcSpan];
   bit stopped;
+  int stopped_bound;
 
   // model of the coefficient store
   longint word[NumEcTaps];
@@ -454,7 +458,7 @@ module tb_ec;
       check(read_busy, "readback response without a request");
       if (stopped) begin
         waited = cycle_count - read_start_cycle;
-        check(waited <= StoppedBoundCycles, $sformatf(
+        check(waited <= stopped_bound, $sformatf(
               "readback took %0d cycles with strobes stopped", waited));
       end else begin
         waited = slots - read_start_slot;
@@ -744,6 +748,7 @@ module tb_ec;
     read_answered = 1'b0;
     read_worst = 0;
     stopped = 1'b0;
+    stopped_bound = StoppedBoundCycles;
     tdr_check_next = 1'b0;
     reset_cycles = 0;
     front_muted = 1'b0;
@@ -782,8 +787,11 @@ module tb_ec;
     rst_n = 1'b1;
 
     // a readback straight after reset, with no slot seen yet, returns the cleared word
+    stopped = 1'b1;
+    stopped_bound = ClearBoundCycles;
     request_read(5, 1'b1);
     run_stopped(0);
+    stopped_bound = StoppedBoundCycles;
     check_banks("after the clear at reset");
 
     // a few idle slots, then the attempt
