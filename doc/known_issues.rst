@@ -74,14 +74,18 @@ Weaknesses
 - The unit testbenches were written by the designers of their units from the
   specification. Their expected values are independent code, but not an
   independent reading. The top-level tests and the reference model are.
-- The cell area is 94.3% of the limit by ``make synth``, against the plan's
-  estimate of about 87.6%. It went from 97,034 to 94,279 NAND2 in this round, with
+- The cell area is 94.1% of the limit by ``make synth``, against the plan's
+  estimate of about 87.6%. It went from 97,034 to 94,122 NAND2 in this round, with
   HOLD, the slave's QUIET, the master-mode main tap and the lane command stage
   added, paid for by the lane ALU and tree, the Gardner product on the FFE
   multipliers and up to 32 bits behind one clock gate.
 - Synthesis aims at 85% of the period. At the full period it gives spare time back
   for area until its own layout estimate is just met, and the slack with ideal
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
+- With ideal clocks the thinnest path of ``make synth`` is now the load constant
+  in ``hek_ecctl`` (from the phase select through the ten-term sum into ``load_q``),
+  at +0.26 ns, against +1.37 ns for the lane ALU paths. Like the others it moves
+  with small changes to the RTL elsewhere, so it is the next one to restructure.
 - The layout carries about 6,700 hold delay cells, because the clock uncertainty of
   0.2 ns in the constraints also applies to hold. The constraint was not changed.
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
@@ -113,15 +117,6 @@ Weaknesses
   finish.
 - The DFE and timing unit testbenches repeat the same checking and random number
   helpers, which could be shared.
-- Under the four-state simulator, ``reset_apb`` with seed 1 trips the RTL's own
-  ``a_read_known`` in ``hek_regs`` twice, so that run exits 1 although its
-  verdict is PASSED. The test writes ``HEK_COEF_SEL`` back to 0, which requests EC
-  tap 0 before any correlation pass has written the bank words, which have no
-  reset, so the captured word is unknown (in silicon, whatever the flops power up
-  with). The specification does not say what an EC readback returns before the
-  first correlation pass. Clearing the EC banks after reset, as the DFE does,
-  would fix it and is not made yet. The Verilator suite starts from random
-  two-state values and cannot see it.
 - The lane tail proof checks lane 0 of 24, and the two lane proofs take 80 to 110
   seconds each, over the one minute aimed at.
 - The phase of the far end printed by ``link2`` is taken at the end of the test,

@@ -6,6 +6,9 @@ module tb_ec;
   localparam int MaxSlots = 110000;
   localparam int ReadBoundSlots = 32;
   localparam int StoppedBoundCycles = 12;
+  // the specification's bound with strobes stopped, which also holds for a request made
+  // during the bank clear after reset
+  localparam int ClearBoundCycles = 20;
 
   typedef enum int {
     PlanNone,
@@ -86,6 +89,7 @@ module tb_ec;
   int converge_slot;
   int echo_tap[2 * EcSpan];
   bit stopped;
+  int stopped_bound;
 
   // model of the coefficient store
   longint word[NumEcTaps];
@@ -454,7 +458,7 @@ module tb_ec;
       check(read_busy, "readback response without a request");
       if (stopped) begin
         waited = cycle_count - read_start_cycle;
-        check(waited <= StoppedBoundCycles, $sformatf(
+        check(waited <= stopped_bound, $sformatf(
               "readback took %0d cycles with strobes stopped", waited));
       end else begin
         waited = slots - read_start_slot;
@@ -506,8 +510,11 @@ module tb_ec;
     sample = next_sample;
   endtask
 
-  // the reset drops every pending estimate, residual and readback
+  // The reset drops every pending estimate, residual and readback, the phase machine
+  // returns to IDLE, and the banks are cleared with the head back at word 0.
   function automatic void flush_front();
+    for (int tap = 0; tap < NumEcTaps; tap++) word[tap] = 0;
+    head = 0;
     sample_queue_y.delete();
     sample_queue_phase.delete();
     sample_queue_slot.delete();
@@ -519,6 +526,8 @@ module tb_ec;
     read_busy = 1'b0;
     read_answered = 1'b0;
     slot_phase[slots-1] = PhIdle;
+    ctl.phase = PhIdle;
+    ctl.slot_index = '0;
     front_muted = 1'b1;
   endfunction
 
@@ -598,7 +607,7 @@ module tb_ec;
         tx.symbol = hek_sym_t'(slot_x[s]);
       end
       if (s == reset_slot && cycle == reset_cycle) reset_cycles = 2;
-      if (s == reset_slot && cycle == reset_cycle + 2) request_read(draw(NumEcTaps), 1'b0);
+      if (s == reset_slot && cycle == reset_cycle + 2) request_read(draw(NumEcTaps), 1'b1);
       if (allow_read && !read_busy && cycle > 0 && draw(40) == 0) begin
         request_read(draw(NumEcTaps), read_value);
       end
@@ -739,6 +748,7 @@ module tb_ec;
     read_answered = 1'b0;
     read_worst = 0;
     stopped = 1'b0;
+    stopped_bound = StoppedBoundCycles;
     tdr_check_next = 1'b0;
     reset_cycles = 0;
     front_muted = 1'b0;
@@ -776,9 +786,13 @@ module tb_ec;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // a readback straight after reset, with no slot seen yet
-    request_read(5, 1'b0);
+    // a readback straight after reset, with no slot seen yet, returns the cleared word
+    stopped = 1'b1;
+    stopped_bound = ClearBoundCycles;
+    request_read(5, 1'b1);
     run_stopped(0);
+    stopped_bound = StoppedBoundCycles;
+    check_banks("after the clear at reset");
 
     // a few idle slots, then the attempt
     for (int index = 0; index < 4; index++) begin
@@ -792,7 +806,7 @@ module tb_ec;
     run_stopped(16);
 
     // a second attempt at another latency, cut by a reset in the middle of a filter pass,
-    // with a readback in the first cycle after the reset
+    // with a readback of a cleared word in the first cycle after the reset
     latency = (latency + 3) % 8;
     cfg.conv_latency = LatencyWidth'(latency);
     ctl.conv_latency = LatencyWidth'(latency);
