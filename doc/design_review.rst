@@ -249,8 +249,11 @@ known issues carry the same line.
        whose updates the 1,024-symbol hold skips, and the large step never runs.
      - moderate
      - None. The gear defaults were chosen on the twin with the hold in place and
-       meet the slave-mode targets. Firmware can lengthen gear 0 with DUR0.
-     - ``link`` at +-100 ppm
+       meet the slave-mode targets. Firmware can lengthen gear 0 with DUR0. The
+       master's 8,192-symbol hold also covers gear 1, so with the defaults the
+       master adapts in gear 2 only, and it still meets the two-block targets on
+       c1000.
+     - ``link`` at +-100 ppm, ``link2`` on c1000
    * - T6
      - HOLD did not name its loud threshold. With QUIET_THR, a master whose check
        passes near RESID_THR finds its first HOLD block loud from the draining
@@ -276,6 +279,8 @@ known issues carry the same line.
        symbols while the slave's timing loop is still pulling in, so the phase
        measured can differ by half a symbol from the one that follows.
      - moderate
-     - The window is the last 256 pairs of the 1,024-symbol hold, and the reload
-       applies from z[m_c + 1024].
-     - master-mode phase sweep of the two-instance testbench
+     - The window is the last 256 pairs of the master's equalizer hold, and the
+       reload applies from z[m_c + 8,192]. The hold lasts 8,192 symbols in master
+       mode because on the 1,000 m cable the slave's loop took about 8,000 symbols
+       to pull in, and a window closing a 1,024-symbol hold picked the weaker phase.
+     - master-mode phase sweep of the two-instance testbench, ``link2`` on c1000

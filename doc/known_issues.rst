@@ -17,27 +17,6 @@ and reports them without failing.
 
    * - item
      - reason
-   * - ``link2`` on c1000 at +100 and -100 ppm, seed 3
-     - The slave reaches DATA about 5,400 symbols after its probe, but the master's
-       equalizer does not converge (slicer SNR about 9 dB), so its CONVERGE times
-       out and the link is lost. The reference model does the same cycle for cycle,
-       so the fault is in the specified master-mode rule, not in the RTL. The
-       slave's timing loop is still pulling in for about 8,000 symbols after the
-       master's CONVERGE begins and moves the far-end phase at the master by up to
-       half a symbol, so the phase window that closes at m_c + 1024 measures both
-       T/2 phases within 0.5% of each other and picks the tap that suits the
-       settled phase worse. A master-mode hold of 8,192 symbols with the window at
-       its end made link2 pass on c1000 at both offsets (SNR 30.0 dB at the master,
-       30.4 and 30.1 dB at the slave) and kept every sweep point and start order
-       passing, but it made ``strobe_glitch`` end in a phase mismatch between the
-       RTL and the model (BACKOFF expected, QUIET seen, in its extra-strobe stage)
-       and ``strobe_loss`` run past its cycle budget, so it is not in this tree.
-       link2 passes on c300_stub and short, and the phase sweep at 0 ppm passes
-       on every cable.
-   * - ``order_slave_reset`` on c1000
-     - The same master convergence fault makes the master's second attempt time out
-       in CONVERGE, which uses one more retry than specified. The third attempt
-       reaches DATA.
    * - ``probe_init`` on c1000_open (45 dB initial and 55 dB converged ERLE)
      - The open 1,000 m line discharges slowly, so about -30 dB of the echo energy
        falls after the 96-symbol span. The initial ERLE is 23.3 dB, the residual
@@ -89,6 +68,14 @@ Weaknesses
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
 - The layout carries about 6,700 hold delay cells, because the clock uncertainty of
   0.2 ns in the constraints also applies to hold. The constraint was not changed.
+- With the default gears the master adapts in gear 2 only, because its
+  8,192-symbol hold outlasts gears 0 and 1. On c1000 at +100 and -100 ppm with
+  seeds 1 to 4 it entered DATA 18,637 to 20,150 symbols after its CONVERGE began,
+  under half of the default CONVERGE timeout (49,152 slots), and reached a slicer
+  SNR of 30.0 to 30.6 dB over 200,000 symbols (``make test TEST=link2 CABLE=c1000
+  PPM=+100 SEED=1``). Over the first 2,000 DATA symbols of three start-order tests
+  on c1000 its SNR was 18.0 to 18.6 dB (``make test TEST=order_together
+  CABLE=c1000 PPM=+100 SEED=1``), so it enters DATA far from converged.
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
   the target, and on short 56.6 to 56.9 dB.
 - The reference model predicts readback completion, TDR completion and a few
