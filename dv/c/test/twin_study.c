@@ -28,6 +28,16 @@
 #define MAX_OPTIONS 16
 #define SWEEP_SETTLE 256
 #define SWEEP_SYMBOLS 4096
+#define SETTLE_STEPS 2
+#define BLOCK_PAIRS 64
+#define STAND_IN_BLOCKS 520
+#define FINAL_SYMBOLS 4096
+#define MAIN_WINDOW_FIRST 7936
+#define MAIN_WINDOW_LAST 8191
+#define AFTER_WINDOW_LAST 16384
+/* two loud blocks end HOLD, as in the single-instance testbench, whose far
+   end also starts at HOLD entry */
+#define MASTER_PEER 0x00024002u
 
 enum study { STUDY_PROBE_INIT, STUDY_MASTER, STUDY_SLAVE };
 
@@ -58,6 +68,7 @@ static struct {
   long long main_hold;
   int twin_steps_only;
   long long eq_hold;
+  long long horizon;
   char chan_key[MAX_OPTIONS][32];
   double chan_value[MAX_OPTIONS];
   int chan_count;
@@ -79,7 +90,9 @@ static struct {
   uint64_t rng;
   int x[X_RING];
   int latency;
+  int far_running;
 
+  long long quiet_slot;
   long long probe_slot;
   long long filter_slot;
   long long converge_slot;
@@ -132,6 +145,10 @@ static struct {
   double ffe_max[16];
   double ffe_start[16];
 
+  /* net phase steps at each symbol from the first CONVERGE slot */
+  int *steps_log;
+  long long steps_count;
+
   /* far-end response at our sampling instants, by symbol lag and phase */
   double pulse[PULSE_LAGS][2];
   long long pulse_samples[2];
@@ -148,6 +165,7 @@ static const struct {
     {"MSE_THR", HEK_MSE_THR},   {"BACKOFF", HEK_BACKOFF},     {"EC_GEAR", HEK_EC_GEAR},
     {"FFE_GEAR", HEK_FFE_GEAR}, {"DFE_GEAR", HEK_DFE_GEAR},   {"TIMING", HEK_TIMING},
     {"AGC", HEK_AGC},           {"PN_SEED", HEK_PN_SEED},     {"DC_CFG", HEK_DC_CFG},
+    {"PEER", HEK_PEER},
 };
 
 static void usage(void) {
@@ -157,7 +175,7 @@ static void usage(void) {
           "  [--loop 0|1] [--symmetric PAIRS] [--hold N] [--trace N] [--pulse 0|1] [--cases DIR]\n"
           "  [--timing KEY=VALUE]... [--chan KEY=VALUE]... [--eq-hold N] [--sweep N] [--follow model|twin]\n"
           "  [--main-rule off|spec|earlier|restart] [--main-pairs N] [--main-hold N]\n"
-          "  [--steps both|twin]\n"
+          "  [--steps both|twin] [--horizon N]\n"
           "REG is a register name (EC_GEAR, FFE_GEAR, CTRL, ...) or a byte offset.\n");
   exit(2);
 }
@@ -199,7 +217,7 @@ static void parse_options(int argc, char **argv) {
   opt.ctrl = HEK_CTRL_RESET;
   opt.main_rule = HEK_TWIN_MAIN_SPEC;
   opt.main_pairs = HEK_TWIN_MAIN_PAIRS;
-  opt.main_hold = 1024;
+  opt.main_hold = HEK_TWIN_MASTER_HOLD;
   for (i = 1; i < argc; i++) {
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
     if (value == NULL) usage();
@@ -279,6 +297,9 @@ static void parse_options(int argc, char **argv) {
       opt.option_key[opt.option_count][length] = '\0';
       opt.option_value[opt.option_count] = strtod(equal + 1, NULL);
       opt.option_count++;
+    } else if (strcmp(argv[i], "--horizon") == 0) {
+      opt.horizon = atoll(value);
+      if (opt.horizon < 0 || opt.horizon > MAX_SYMBOLS) usage();
     } else if (strcmp(argv[i], "--eq-hold") == 0) {
       opt.eq_hold = atoll(value);
     } else if (strcmp(argv[i], "--chan") == 0) {
@@ -418,7 +439,8 @@ static void twin_data_criterion(long long n, int d, double err) {
     sim.twin_activity = 0;
   }
   if (sim.twin_data_slot >= 0) return;
-  if (sim.twin_mse < data_thr && sim.twin_window_done && sim.twin_window_active) {
+  if (sim.twin_mse < data_thr && sim.twin_window_done && sim.twin_window_active &&
+      n - sim.converge_slot >= hek_twin_eq_hold()) {
     sim.twin_hold++;
   } else {
     sim.twin_hold = 0;
@@ -464,11 +486,39 @@ static void on_slicer(long long n, long long d, long long err) {
   sim.d_twin[i] = (signed char)d_twin;
   sim.e_twin[i] = (float)(q_twin - SLICER_LEVEL * d_twin);
   sim.last_symbol = n;
+  sim.steps_log[i] = hek_chan_pi_steps();
+  if (i >= sim.steps_count) sim.steps_count = i + 1;
   twin_data_criterion(n, d_twin, sim.e_twin[i]);
   track_measure(n);
 }
 
 static void on_phase(long long slot, int phase) {
+  /* A slave probes only after a master's, so in slave mode the far end stands in
+     for one from the third block of the first QUIET, for a little more than the
+     slave's run of 512 blocks, and then stays silent until CONVERGE. */
+  if (opt.study == STUDY_SLAVE && phase == HEK_PHASE_QUIET && sim.quiet_slot < 0) sim.quiet_slot = slot;
+  if (sim.quiet_slot >= 0 && slot == sim.quiet_slot + 2 * BLOCK_PAIRS) {
+    hek_chan_config("far_start", (double)(sim.cycle / CYCLES_PER_SYMBOL + 1));
+  }
+  if (sim.quiet_slot >= 0 && slot == sim.quiet_slot + (2 + STAND_IN_BLOCKS) * BLOCK_PAIRS) {
+    hek_chan_config("far_stop", (double)(sim.cycle / CYCLES_PER_SYMBOL + 1));
+  }
+
+  /* The far end starts at HOLD entry (master) or CONVERGE entry (slave) and
+     stops with a failed attempt. */
+  {
+    int linked = phase == HEK_PHASE_HOLD || phase == HEK_PHASE_CONVERGE || phase == HEK_PHASE_DATA;
+    if (linked && !sim.far_running) {
+      hek_chan_config("far_stop", -1.0);
+      hek_chan_config("far_start", (double)sim.cycle / CYCLES_PER_SYMBOL);
+      sim.far_running = 1;
+    }
+    if (!linked && sim.far_running) {
+      hek_chan_config("far_stop", (double)sim.cycle / CYCLES_PER_SYMBOL);
+      sim.far_running = 0;
+    }
+  }
+
   if (phase == HEK_PHASE_PROBE && sim.phase != HEK_PHASE_PROBE && sim.probe_slot < 0) {
     sim.probe_slot = slot;
     sim.latency = (int)HEK_GET(opt.ctrl, HEK_CTRL_CONV_LATENCY);
@@ -484,7 +534,6 @@ static void on_phase(long long slot, int phase) {
   }
   if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) {
     sim.converge_slot = slot;
-    hek_chan_config("far_start", (double)sim.cycle / CYCLES_PER_SYMBOL);
     if (opt.follow_twin && opt.study != STUDY_PROBE_INIT) sim.end_slot = slot + 100000 + opt.symbols;
     if (opt.study == STUDY_PROBE_INIT) {
       sim.end_slot = slot + opt.symbols + opt.window;
@@ -508,6 +557,7 @@ static void on_phase(long long slot, int phase) {
     sim.done = 1;
   }
   if (sim.end_slot >= 0 && slot >= sim.end_slot) sim.done = 1;
+  if (opt.horizon > 0 && sim.converge_slot >= 0 && slot >= sim.converge_slot + opt.horizon) sim.done = 1;
   if (sim.probe_slot >= 0 && sim.converge_slot < 0 && slot > sim.probe_slot + CONVERGE_LIMIT) {
     sim.done = 1;
   }
@@ -696,6 +746,11 @@ static void print_command(int argc, char **argv) {
   printf("\n");
 }
 
+/* Sampling phase against the far end's symbols in steps (1/64 symbol), i
+   symbols after the first CONVERGE slot: the drift of the offset plus the net
+   steps. */
+static double loop_phase(long long i, int steps) { return steps + opt.ppm * 1e-6 * 64.0 * (double)i; }
+
 static void trace_line(void) {
   long long slot = hek_model_slot();
   double integ = 0.0;
@@ -705,8 +760,9 @@ static void trace_line(void) {
   int main_tap = (int)HEK_GET(opt.ctrl, HEK_CTRL_FFE_MAIN);
   int i;
   hek_twin_timing_state(&integ, &pacc, &later, &earlier);
-  printf("trace slot %lld phase %d mse %d twin_mse %.0f main %d pi %d (+%lld -%lld) integ %.0f ffe", slot,
-         hek_model_phase(), hek_model_mse(), hek_twin_mse(), hek_twin_main_tap(), hek_chan_pi_steps(), later, earlier, integ);
+  printf("trace slot %lld phase %d mse %d twin_mse %.0f main %d pi %d (+%lld -%lld) integ %.0f loop_phase %.1f ffe",
+         slot, hek_model_phase(), hek_model_mse(), hek_twin_mse(), hek_twin_main_tap(), hek_chan_pi_steps(), later,
+         earlier, integ, loop_phase(slot - sim.converge_slot, hek_chan_pi_steps()));
   for (i = main_tap - 2; i <= main_tap + 2; i++) {
     if (i >= 0 && i < 16) printf(" %+.4f/%+.4f", hek_model_ffe_tap(i) / 262144.0, hek_twin_ffe_tap(i));
   }
@@ -774,7 +830,8 @@ static void print_loop(long long first, long long last) {
          hek_twin_ffe_tap(main_tap), hek_twin_ffe_tap(main_tap + 1));
 }
 
-/* one row of a sweep table, from the twin's figures */
+/* One row of a sweep table, from the twin's figures. to_data counts slots from
+   m_c, and symbols counts only those checked against a known far-end symbol. */
 static void print_row(int data, long long to_data, double snr_db, long long errors, long long symbols) {
   double far_phase = 0.0;
   int i;
@@ -844,6 +901,7 @@ static void report(void) {
   {
     long long first;
     long long last = sim.last_symbol;
+    long long to_data = sim.twin_data_slot >= 0 ? sim.twin_data_slot - sim.converge_slot : -1;
     struct symbol_result model;
     struct symbol_result twin;
     if (opt.follow_twin && sim.twin_data_slot >= 0) {
@@ -870,8 +928,7 @@ static void report(void) {
     if (last - first + 1 < 2 * SYNC_SYMBOLS) {
       printf("RESULT %s %s too few symbols to measure (%lld)\n", opt.study_name, opt.cable_name,
              last - first + 1);
-      print_row(sim.twin_data_slot >= 0, sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, -999.0, -1,
-                0);
+      print_row(sim.twin_data_slot >= 0, to_data, -999.0, -1, 0);
       return;
     }
     model = measure_symbols(sim.d_model, sim.e_model, first, last);
@@ -889,10 +946,62 @@ static void report(void) {
            sim.data_slot >= 0 ? sim.data_slot - probe_end : -1,
            sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, model.snr_db, twin.snr_db,
            model.errors, twin.errors, model.count, hek_chan_pi_steps());
-    print_row(sim.twin_data_slot >= 0, sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, twin.snr_db,
-              twin.errors, twin.count);
+    print_row(sim.twin_data_slot >= 0, to_data, twin.snr_db, twin.errors, twin.count - twin.unknown);
     print_loop(first, last);
   }
+}
+
+/* Pull-in of the slave's loop against the phase it ends at, and how far the
+   phase moves in the master's main-tap window and in the 8,192 symbols after
+   it. The final phase is the mean over the last FINAL_SYMBOLS of the run, so
+   the run must end well after the loop has settled. */
+static void print_pull_in(void) {
+  long long count = sim.steps_count;
+  long long settled = 0;
+  double final = 0.0;
+  double window_mean = 0.0;
+  double window_low = 1e9;
+  double window_high = -1e9;
+  double excursion = 0.0;
+  double window_net;
+  double after_net;
+  long long i;
+  if (opt.study != STUDY_SLAVE || sim.converge_slot < 0) return;
+  if (count <= AFTER_WINDOW_LAST || count < 2 * FINAL_SYMBOLS) {
+    printf("PULLIN %s ppm %+.0f ki %u kp %u seed %d too few symbols (%lld)\n", opt.cable_name, opt.ppm,
+           HEK_GET(read_reg(HEK_TIMING), HEK_TIMING_KI_SHIFT), HEK_GET(read_reg(HEK_TIMING), HEK_TIMING_KP_SHIFT),
+           opt.seed, count);
+    return;
+  }
+
+  for (i = count - FINAL_SYMBOLS; i < count; i++) final += loop_phase(i, sim.steps_log[i]);
+  final /= FINAL_SYMBOLS;
+  for (i = 0; i < count; i++) {
+    if (fabs(loop_phase(i, sim.steps_log[i]) - final) > SETTLE_STEPS) settled = i + 1;
+  }
+  if (settled > count - FINAL_SYMBOLS) settled = -1;
+
+  for (i = MAIN_WINDOW_FIRST; i <= MAIN_WINDOW_LAST; i++) {
+    double phase = loop_phase(i, sim.steps_log[i]);
+    window_mean += phase;
+    if (phase < window_low) window_low = phase;
+    if (phase > window_high) window_high = phase;
+  }
+  window_mean /= MAIN_WINDOW_LAST - MAIN_WINDOW_FIRST + 1;
+  for (i = MAIN_WINDOW_LAST + 1; i <= AFTER_WINDOW_LAST; i++) {
+    double away = loop_phase(i, sim.steps_log[i]) - window_mean;
+    if (fabs(away) > fabs(excursion)) excursion = away;
+  }
+
+  window_net = loop_phase(MAIN_WINDOW_LAST, sim.steps_log[MAIN_WINDOW_LAST]) -
+               loop_phase(MAIN_WINDOW_FIRST, sim.steps_log[MAIN_WINDOW_FIRST]);
+  after_net = loop_phase(AFTER_WINDOW_LAST, sim.steps_log[AFTER_WINDOW_LAST]) -
+              loop_phase(MAIN_WINDOW_LAST + 1, sim.steps_log[MAIN_WINDOW_LAST + 1]);
+  printf("PULLIN %s ppm %+.0f ki %u kp %u seed %d settled_at %lld final %.1f window_net %+.1f window_span %.1f"
+         " after_net %+.1f after_excursion %+.1f symbols %lld\n",
+         opt.cable_name, opt.ppm, HEK_GET(read_reg(HEK_TIMING), HEK_TIMING_KI_SHIFT),
+         HEK_GET(read_reg(HEK_TIMING), HEK_TIMING_KP_SHIFT), opt.seed, settled, final, window_net,
+         window_high - window_low, after_net, excursion, count);
 }
 
 int main(int argc, char **argv) {
@@ -912,6 +1021,7 @@ int main(int argc, char **argv) {
   memset(&sim, 0, sizeof(sim));
   sim.rng = 0x9E3779B97F4A7C15ULL ^ (uint64_t)(uint32_t)opt.seed * 0x100000001B3ULL;
   if (sim.rng == 0) sim.rng = 1;
+  sim.quiet_slot = -1;
   sim.probe_slot = -1;
   sim.filter_slot = -1;
   sim.converge_slot = -1;
@@ -925,7 +1035,8 @@ int main(int argc, char **argv) {
   sim.d_twin = calloc(MAX_SYMBOLS, 1);
   sim.e_model = calloc(MAX_SYMBOLS, sizeof(float));
   sim.e_twin = calloc(MAX_SYMBOLS, sizeof(float));
-  if (!sim.d_model || !sim.d_twin || !sim.e_model || !sim.e_twin) {
+  sim.steps_log = calloc(MAX_SYMBOLS, sizeof(int));
+  if (!sim.d_model || !sim.d_twin || !sim.e_model || !sim.e_twin || !sim.steps_log) {
     fprintf(stderr, "twin_study: out of memory\n");
     return 1;
   }
@@ -945,6 +1056,7 @@ int main(int argc, char **argv) {
   /* registers, then START with three retries */
   if (opt.study == STUDY_SLAVE) opt.ctrl |= HEK_CTRL_ROLE_MASK;
   for (i = 0; i < 16; i++) run_cycle();
+  if (!(opt.ctrl & HEK_CTRL_ROLE_MASK)) write_both(HEK_PEER, MASTER_PEER);
   for (i = 0; i < opt.write_count; i++) {
     if (opt.writes[i].addr != HEK_CTRL) write_both(opt.writes[i].addr, opt.writes[i].data);
   }
@@ -966,5 +1078,6 @@ int main(int argc, char **argv) {
   }
   report();
   print_pulse();
+  print_pull_in();
   return 0;
 }

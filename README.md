@@ -73,8 +73,8 @@ register defaults unless the test sets a field. The cable models are those of
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | 94,279 NAND2 (94.3%) | `make synth` |
-| setup slack at 75 MHz, slow corner, before layout | not negative | +0.04 ns with ideal clocks and wires by fan-out, +2.02 ns by the synthesis estimate | `make synth` |
+| cell area | at most 100,000 NAND2 | 94,122 NAND2 (94.1%) | `make synth` |
+| setup slack at 75 MHz, slow corner, before layout | not negative | +0.26 ns with ideal clocks and wires by fan-out, +2.07 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 72.5 (72.5, 72.6), c300_stub 77.7 (75.4, 78.0), short 69.3 (70.3, 70.6), c_tail 64.5 (64.2, 64.6), c1000_open 23.3 dB | `make test TEST=probe_init CABLE=... SEED=...` |
 | ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.3 (59.4, 60.3), c300_stub 60.6 (59.4, 60.7), short 56.8 (56.6, 56.9), c_tail 55.7 (55.9, 55.3) dB, c1000_open not reached | `make test TEST=probe_init CABLE=... SEED=...` |
@@ -82,9 +82,9 @@ register defaults unless the test sets a field. The cable models are those of
 | slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 5,401, 29.9 dB, 0 errors in 200,056 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
 | slave mode, c1000 -100 ppm | as above | DATA after 6,491, 30.0 dB, 0 errors in 200,071 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
 | slave mode, c300_stub +100 ppm | as above | DATA after 5,263, 34.1 dB, 0 errors in 200,057 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 5,844, SNR 34.5 dB (master 34.8 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, short -100 ppm | as above | slave DATA after 5,909, SNR 36.2 dB (master 34.9 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
-| two blocks, c1000 +100 and -100 ppm | as above | missed: the slave reaches DATA, the master's CONVERGE times out (known issues) | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3` |
+| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 5,844, SNR 34.6 dB (master 33.7 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, short -100 ppm | as above | slave DATA after 5,909, SNR 36.6 dB (master 35.3 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
+| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 5,359 and 7,488, SNR 30.4 and 30.1 dB (master 30.0 and 30.0 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | RTL line and branch coverage over the single-instance suite | at least 90% each | 97.6% of lines (897 of 919), 92.2% of branches (509 of 552) | `make coverage` |
 | formal proofs | every one passes | 8 of 8 tasks, and the bound properties hold in the simulated run | `make formal` |
