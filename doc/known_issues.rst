@@ -101,11 +101,13 @@ Weaknesses
   builds took 8.7 minutes, the mutants 14.2 (4.0 of them in the two equivalence
   proofs), coverage 7.4 and the proofs 1.8. Now ``.ci/run`` runs the suite,
   coverage, the mutants and the proofs side by side, the mutant builds take most
-  of their C++ from a compiler cache (67% of the compiles hit it), and both suites
+  of their C++ from a compiler cache (69% of the compiles hit it), and both suites
   start their longest tests first. On the shared machine, under a median load
-  average of 21 with its own jobs, such a run took 66.6 minutes and 126
-  processor-minutes, so its time on an idle machine is not known yet. Each run
-  writes its stage times to ``build/ci/times.txt``.
+  average of 23 with its own jobs, such a run of this tree passed in 31.4 minutes
+  and 145 processor-minutes (the suite stage 25.4 minutes, coverage 21.8, the unit
+  tests and mutants 30.9, the proofs 2.2). An earlier run under a similar load took
+  66.6 minutes, so the time on an idle machine is not known yet. Each run writes
+  its stage times to ``build/ci/times.txt``.
 - The proofs' time limit is wall time, so under load the two lane proofs can run
   out of it. They did in two timing runs on the shared machine, while the suite
   and coverage ran at nearly the proofs' priority. With those stages lowered
