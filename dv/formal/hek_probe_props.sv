@@ -1,21 +1,31 @@
 // Transmit path and phase bound properties of hek_probe
 module hek_probe_props
   import hek_pkg::*;
-(
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               adc_strobe_i,
-    input hek_cfg_t           cfg_i,
-    input hek_energy_t        energy_i,
-    input logic        [ 1:0] pcs_tx_symbol_i,
-    input hek_slot_t          slot_o,
-    input hek_ctl_t           ctl_o,
-    input logic               dac_strobe_o,
-    input logic        [ 1:0] dac_symbol_o,
-    input logic               pcs_tx_req_o,
-    input logic        [17:0] timer_q,
-    input logic               quiet_fresh_q,
-    input logic               enter_quiet
+#(
+    parameter int unsigned CountWidth = 16
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         adc_strobe_i,
+    input hek_cfg_t                     cfg_i,
+    input hek_energy_t                  energy_i,
+    input logic        [           1:0] pcs_tx_symbol_i,
+    input hek_slot_t                    slot_o,
+    input hek_ctl_t                     ctl_o,
+    input logic                         dac_strobe_o,
+    input logic        [           1:0] dac_symbol_o,
+    input logic                         pcs_tx_req_o,
+    input logic        [          17:0] timer_q,
+    input logic                         quiet_fresh_q,
+    input logic                         enter_quiet,
+    input logic        [CountWidth-1:0] count_q,
+    input logic                         settling_q,
+    input logic                         measuring_q,
+    input logic                         restart_slot_q,
+    input logic                         energy_pending_q,
+    input logic                         energy_over_q,
+    input logic        [           6:0] backoff_mask,
+    input logic                         spacing_pending_q
 );
 
   localparam logic [SlotIndexWidth-1:0] LastProbeSlot = SlotIndexWidth'(LeadInSlots - 1);
@@ -190,6 +200,48 @@ module hek_probe_props
 
   assign settled = cfg_same && (entered || !cfg_changed_q);
 
+  // Energy results as the phase machine counts them. A result that arrives in the slot
+  // of an energy restart is dropped. The block spacing is the front end's, and the
+  // proof assumes it in LOAD and HOLD, where the bounds wait on block results.
+  localparam int unsigned SinceWidth = 8;
+  localparam int unsigned EnergyShift = $clog2(EnergyBlockPairs);
+  localparam logic [SinceWidth-1:0] SinceMax = '1;
+
+  logic restart_q;
+  logic in_restart;
+  logic counted;
+  logic pending_q;
+  logic pending;
+  logic [SinceWidth-1:0] since_q;
+  logic [SinceWidth-1:0] since_stepped;
+  logic [SinceWidth-1:0] since;
+  logic spacing_kept;
+  logic once_per_slot;
+
+  assign in_restart = ctl_o.energy_restart || (restart_q && !slot_o.slot_start);
+  assign counted = energy_i.valid && !in_restart;
+  assign pending = counted || (pending_q && !slot_o.slot_start && !entered);
+
+  assign since_stepped = slot_o.slot_start && since_q != SinceMax ? since_q + 1'b1 : since_q;
+  assign since = entered || ctl_o.energy_restart || counted ? '0 : since_stepped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+      pending_q <= 1'b0;
+      since_q   <= '0;
+    end else begin
+      restart_q <= in_restart;
+      pending_q <= pending;
+      since_q   <= since;
+    end
+  end
+
+  assign once_per_slot = !(phase inside {PhLoad, PhHold}) || !(counted && pending_q
+      && !slot_o.slot_start && !entered);
+  assign spacing_kept = !(phase inside {PhLoad, PhHold}) || entered || ctl_o.energy_restart
+      || since_stepped <= SinceWidth'(EnergyBlockPairs);
+
   // phase bounds in slots: a timeout of T leaves after at most T * 1024 slots
   function automatic logic [SlotsWidth-1:0] timeout_slots(logic [7:0] count);
     return count == '0 ? SlotsWidth'(1) : {2'b00, count, 10'b0};
@@ -199,10 +251,6 @@ module hek_probe_props
   logic correlate_bound;
   logic quiet_bound;
   logic converge_bound;
-  logic hold_bound;
-  logic backoff_bound;
-  logic [SlotsWidth-1:0] backoff_slots;
-  logic loud_q;
 
   assign probe_bound = phase != PhProbe || slots < SlotsWidth'(LeadInSlots);
   assign correlate_bound = phase != PhCorrelate || slots < SlotsWidth'(PnPeriod);
@@ -212,25 +260,102 @@ module hek_probe_props
   );
   assign converge_bound = phase != PhConverge || slots <= timeout_slots(cfg_i.conv_timeout);
 
-  // BACKOFF lasts at most (2^WIDTH - 1) * UNIT slots after its first. This one is
-  // checked in simulation only, because its proof needs a product of two settings.
-  assign backoff_slots = SlotsWidth'((8'd1 << cfg_i.backoff_width) - 8'd1) * SlotsWidth'(cfg_i.backoff_unit);
-  assign backoff_bound = phase != PhBackoff || slots <= backoff_slots;
+  // LOAD runs L + 28 slots up to the clip check, settles for 2^SETTLE_EXP slots and
+  // then measures 16 blocks, the last one deciding in the slot after its last pair.
+  localparam int unsigned LoadFixedSlots = FilterFirstSlot - (LeadInSlots + PnPeriod)
+      + ResidBlocks * EnergyBlockPairs;
 
-  // HOLD waits PEER_TIMEOUT * 1024 slots for its first loud block
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loud_q <= 1'b0;
-    end else if (entered) begin
-      loud_q <= 1'b0;
-    end else if (energy_i.valid && energy_i.value > EnergyWidth'(cfg_i.resid_thr)) begin
-      loud_q <= 1'b1;
+  logic [SlotsWidth-1:0] check_slots;
+  logic [SlotsWidth-1:0] settle_slots;
+  logic [SlotsWidth-1:0] load_slots;
+  logic load_bound;
+
+  assign check_slots = SlotsWidth'(FilterFirstSlot - (LeadInSlots + PnPeriod))
+      + SlotsWidth'(ctl_o.conv_latency);
+  assign settle_slots = SlotsWidth'(1) << cfg_i.settle_exp;
+  assign load_slots = SlotsWidth'(LoadFixedSlots) + SlotsWidth'(ctl_o.conv_latency) + settle_slots;
+  assign load_bound = phase != PhLoad || slots <= load_slots;
+
+  // BACKOFF lasts at most (2^WIDTH - 1) * UNIT slots after its first, and a slave's
+  // only one. The UNIT-sized steps are counted here as the slots go by.
+  logic [7:0] steps_q;
+  logic [7:0] steps;
+  logic [7:0] step_slot_q;
+  logic [7:0] step_slot;
+  logic [SlotsWidth-1:0] backoff_slots;
+  logic backoff_bound;
+
+  always_comb begin
+    steps = steps_q;
+    step_slot = step_slot_q;
+    if (entered) begin
+      steps = '0;
+      step_slot = '0;
+    end else if (slot_o.slot_start) begin
+      if (step_slot_q + 1'b1 >= cfg_i.backoff_unit) begin
+        steps = &steps_q ? steps_q : steps_q + 1'b1;
+        step_slot = '0;
+      end else begin
+        step_slot = step_slot_q + 1'b1;
+      end
     end
   end
 
-  assign hold_bound = phase != PhHold || loud_q || slots <= timeout_slots(
-      {4'b0000, cfg_i.peer_timeout}
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steps_q <= '0;
+      step_slot_q <= '0;
+    end else begin
+      steps_q <= steps;
+      step_slot_q <= step_slot;
+    end
+  end
+
+  assign backoff_slots = SlotsWidth'((8'd1 << cfg_i.backoff_width) - 8'd1)
+      * SlotsWidth'(cfg_i.backoff_unit);
+  assign backoff_bound = phase != PhBackoff || (ctl_o.role ? slots == '0 : slots <= backoff_slots);
+
+  // HOLD waits PEER_TIMEOUT * 1024 slots for its first loud block, and is left at the
+  // slot start that reaches them. Once the first loud block has come in slot n + 1,
+  // CONVERGE begins at slot n + 2 of the PEER_BLOCKS-th, 64 * (PEER_BLOCKS - 1) slots
+  // later at most, unless a quiet block ends the attempt first.
+  logic loud_q;
+  logic loud;
+  logic [SlotsWidth-1:0] loud_slots_q;
+  logic [SlotsWidth-1:0] loud_slots;
+  logic [SlotsWidth-1:0] peer_blocks;
+  logic [SlotsWidth-1:0] peer_wait_slots;
+  logic hold_bound;
+  logic hold_peer_bound;
+
+  assign loud = phase == PhHold && !entered
+      && (loud_q || (counted && energy_i.value > EnergyWidth'(cfg_i.resid_thr)));
+
+  always_comb begin
+    if (!loud_q) begin
+      loud_slots = '0;
+    end else if (slot_o.slot_start && loud_slots_q != SlotsMax) begin
+      loud_slots = loud_slots_q + 1'b1;
+    end else begin
+      loud_slots = loud_slots_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loud_q <= 1'b0;
+      loud_slots_q <= '0;
+    end else begin
+      loud_q <= loud;
+      loud_slots_q <= loud_slots;
+    end
+  end
+
+  assign peer_blocks = cfg_i.peer_blocks == '0 ? SlotsWidth'(1) : SlotsWidth'(cfg_i.peer_blocks);
+  assign peer_wait_slots = timeout_slots({4'b0000, cfg_i.peer_timeout});
+  assign hold_bound = phase != PhHold || loud || slots < peer_wait_slots;
+  assign hold_peer_bound = phase != PhHold || !loud
+      || loud_slots <= (peer_blocks - 1'b1) * SlotsWidth'(EnergyBlockPairs);
 
 `ifdef FORMAL
   // the phase bounds are proved for any settings, held from reset on
@@ -250,6 +375,12 @@ module hek_probe_props
     if (!initial_q) begin
       assume (cfg_i == held_cfg_q);
     end
+`ifndef HEK_FORMAL_BACKOFF
+    if (!initial_q && rst_ni) begin
+      assume (once_per_slot);
+      assume (spacing_kept);
+    end
+`endif
 `endif
   end
 
@@ -293,6 +424,19 @@ module hek_probe_props
   assert property (@(posedge clk_i) !rst_ni || correlate_in_time);
 
 `ifdef HEK_FORMAL_PHASES
+`ifdef HEK_FORMAL_BACKOFF
+  // BACKOFF, with the slots counted in UNIT-sized steps
+  f_backoff_steps :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase != PhBackoff || (!spacing_pending_q && timer_q == {steps, 2'b00, step_slot}
+      && CountWidth'(backoff_mask) >= count_q && (!ctl_o.role || count_q == '0)
+      && (cfg_i.backoff_unit == '0 || step_slot < cfg_i.backoff_unit)
+      && (cfg_i.backoff_unit != '0 || slots == '0)
+      && (CountWidth'(steps) < count_q || (CountWidth'(steps) == count_q && step_slot == '0))
+      && slots == SlotsWidth'(steps) * SlotsWidth'(cfg_i.backoff_unit) + SlotsWidth'(step_slot)));
+  f_backoff_bound :
+  assert property (@(posedge clk_i) !rst_ni || backoff_bound);
+`else
   // helpers that tie the bounds to the slot index and the phase timer
   f_probe_index :
   assert property (@(posedge clk_i)
@@ -318,6 +462,55 @@ module hek_probe_props
   assert property (@(posedge clk_i) !rst_ni || quiet_bound);
   f_converge_bound :
   assert property (@(posedge clk_i) !rst_ni || converge_bound);
+
+  // LOAD and HOLD, which wait on block results
+  f_energy_pending :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(phase inside {PhLoad, PhHold}) || (restart_slot_q == in_restart
+      && energy_pending_q == (pending_q && !slot_o.slot_start && !entered)
+      && (!pending || since == '0)));
+  f_restart_slot :
+  assert property (@(posedge clk_i)
+      !rst_ni || (phase != PhHold || in_restart == (slots == '0)) && (phase != PhLoad
+      || in_restart == (measuring_q && slots == check_slots + settle_slots)));
+  f_load_check :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase != PhLoad || settling_q || measuring_q
+      || (SlotsWidth'(ctl_o.slot_index) == slots + SlotsWidth'(LeadInSlots + PnPeriod)
+      && slots < check_slots));
+  f_load_settle :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase != PhLoad || !settling_q || (!measuring_q
+      && slots == check_slots + SlotsWidth'(timer_q) && SlotsWidth'(timer_q) < settle_slots));
+  f_load_measure :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase != PhLoad || !measuring_q || (count_q < CountWidth'(ResidBlocks)
+      && slots >= check_slots + settle_slots
+      && slots - check_slots - settle_slots <= ((SlotsWidth'(count_q) + SlotsWidth'(pending))
+      << EnergyShift) + SlotsWidth'(since)));
+  f_hold_timer :
+  assert property (@(posedge clk_i) !rst_ni || phase != PhHold || SlotsWidth'(timer_q) == slots);
+  f_hold_count :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase != PhHold || entered || (SlotsWidth'(count_q) < peer_blocks
+      && loud_q == (count_q != '0 || (energy_pending_q && energy_over_q))));
+  f_hold_loud_start :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase != PhHold || !loud || (loud_slots <= slots
+      && slots - loud_slots < peer_wait_slots));
+  f_hold_loud_blocks :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase != PhHold || !loud || (SlotsWidth'(count_q) + SlotsWidth'(pending) != '0
+      && loud_slots + SlotsWidth'(EnergyBlockPairs) <= ((SlotsWidth'(count_q)
+      + SlotsWidth'(pending)) << EnergyShift) + SlotsWidth'(since)));
+
+  f_load_bound :
+  assert property (@(posedge clk_i) !rst_ni || load_bound);
+  f_hold_bound :
+  assert property (@(posedge clk_i) !rst_ni || hold_bound);
+  f_hold_peer_bound :
+  assert property (@(posedge clk_i) !rst_ni || hold_peer_bound);
+`endif
 `endif
 `else
   p_req_in_pcs_phase :
@@ -378,27 +571,45 @@ module hek_probe_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> quiet_bound);
   p_converge_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> converge_bound);
+  p_load_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> load_bound);
   p_backoff_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> backoff_bound);
   p_hold_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> hold_bound);
+  p_hold_peer_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> hold_peer_bound);
+
+  // what the LOAD and HOLD proofs assume of the front end's block results
+  p_energy_once_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) once_per_slot);
+  p_energy_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spacing_kept);
 `endif
 
 endmodule
 
 bind hek_probe hek_probe_props u_probe_props (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .adc_strobe_i   (adc_strobe_i),
-    .cfg_i          (cfg_i),
-    .energy_i       (energy_i),
-    .pcs_tx_symbol_i(pcs_tx_symbol_i),
-    .slot_o         (slot_o),
-    .ctl_o          (ctl_o),
-    .dac_strobe_o   (dac_strobe_o),
-    .dac_symbol_o   (dac_symbol_o),
-    .pcs_tx_req_o   (pcs_tx_req_o),
-    .timer_q        (timer_q),
-    .quiet_fresh_q  (quiet_fresh_q),
-    .enter_quiet    (enter_quiet)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .adc_strobe_i     (adc_strobe_i),
+    .cfg_i            (cfg_i),
+    .energy_i         (energy_i),
+    .pcs_tx_symbol_i  (pcs_tx_symbol_i),
+    .slot_o           (slot_o),
+    .ctl_o            (ctl_o),
+    .dac_strobe_o     (dac_strobe_o),
+    .dac_symbol_o     (dac_symbol_o),
+    .pcs_tx_req_o     (pcs_tx_req_o),
+    .timer_q          (timer_q),
+    .quiet_fresh_q    (quiet_fresh_q),
+    .enter_quiet      (enter_quiet),
+    .count_q          (count_q),
+    .settling_q       (settling_q),
+    .measuring_q      (measuring_q),
+    .restart_slot_q   (restart_slot_q),
+    .energy_pending_q (energy_pending_q),
+    .energy_over_q    (energy_over_q),
+    .backoff_mask     (backoff_mask),
+    .spacing_pending_q(spacing_pending_q)
 );

@@ -8,6 +8,10 @@ limit=${3:-180}
 cd "$(dirname "$0")/../.."
 
 command -v sby > /dev/null || { echo "formal: sby is not installed"; exit 1; }
+for solver in $(sed -n 's/^\([~a-z_]*: \)\?smtbmc \([a-z0-9]*\).*/\2/p' dv/formal/*.sby | sort -u); do
+  [ "$solver" = yices ] && solver=yices-smt2
+  command -v "$solver" > /dev/null || { echo "formal: the solver $solver is not installed"; exit 1; }
+done
 mkdir -p "$build"
 rm -rf "${build:?}"/*
 
