@@ -39,9 +39,10 @@ Features not built yet
    * - feature
      - state
    * - proofs not done
-     - The phase bounds of LOAD, BACKOFF and HOLD are not proved. BACKOFF's and
-       HOLD's are checked in simulation. The lane accumulators are checked in
-       simulation only, because their proof did not end within five minutes.
+     - The lane accumulators are checked in simulation only, because their proof
+       did not end within five minutes. The LOAD and HOLD bounds are proved under
+       an assumption on the block results of ``hek_rxfront`` (at most one a slot,
+       and the next within 64 slots), which is checked in simulation only.
    * - gate-level tests beyond reset
      - Synthesis drops the slicer fields q, d and data from hek_dfe's port because no
        unit reads them, so the testbench's slicer stream cannot be compared on the

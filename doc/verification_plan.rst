@@ -397,8 +397,22 @@ proof assumes it, and the other unit's proof asserts the same thing.
        and CONVERGE end within their timeout times 1,024 slots, or one slot for a
        timeout of 0. A slave's QUIET has no such bound, because its timer restarts
        on loud blocks and does not run while it seeks a loud block.
+       LOAD lasts at most L + 2^``SETTLE_EXP`` + 1,053 slots: L + 28 up to the
+       clip check, 2^``SETTLE_EXP`` of settling and 1,025 for the 16 residual
+       blocks. HOLD ends within ``PEER_TIMEOUT`` * 1,024 slots (one slot for 0)
+       while no loud block has come. Once the first loud block, ending with pair
+       n, has been counted in slot n + 1, HOLD ends within 64 * (``PEER_BLOCKS``
+       - 1) more slots, with a ``PEER_BLOCKS`` of 0 counted as 1.
        The bounds are proved for any settings, held from reset on. In simulation
        they are checked wherever the settings did not change within the phase.
+     - full size, induction depth 4
+   * - ``hek_probe_backoff``
+     - BACKOFF ends within (2^``WIDTH`` - 1) * ``UNIT`` slots after its first, and
+       after one slot in slave mode, for every ``WIDTH`` and ``UNIT`` held from
+       reset on. The property file counts the slots in ``UNIT``-sized steps, and
+       the proof ties these steps to the phase timer. This task uses the bitwuzla
+       solver, because yices needed about five minutes for the product of the two
+       settings.
      - full size, induction depth 4
    * - ``hek_ecctl``
      - A lane ALU writes only when its bank shifts. A selected head always starts
@@ -436,13 +450,14 @@ lanes. Their bound follows from the ``hek_ecctl`` proof, because four results of
 at most 24 * 2^19 stay below the 2^26 that the 27-bit accumulator holds.
 
 The lane proofs assume that no lane gets plus and minus together, which
-``hek_lanes`` asserts in simulation. The bounds of LOAD, BACKOFF and HOLD are not
-proved yet. LOAD waits on energy results from ``hek_rxfront``, BACKOFF on a
-product of two settings that the proof did not manage within three minutes, and
-HOLD reached the RTL too late for a proof in this round. The simulation forms of both are in
-``hek_probe_props.sv``: BACKOFF lasts at most (2^``WIDTH`` - 1) * ``UNIT`` slots
-after its first (``p_backoff_bound``), and HOLD at most ``PEER_TIMEOUT`` * 1,024
-slots before its first loud block (``p_hold_bound``).
+``hek_lanes`` asserts in simulation.
+
+LOAD and HOLD wait on block results from ``hek_rxfront``, so their proofs assume
+how the results come. In LOAD and HOLD at most one result is counted in a slot,
+and the next one comes at most 64 slot starts after the last counted result, the
+energy restart or the phase entry. A result in the slot of an energy restart is
+dropped and not counted. ``p_energy_once_per_slot`` and ``p_energy_spacing``
+check this in simulation, and no proof of ``hek_rxfront`` states it yet.
 
 Not covered yet
 ---------------
