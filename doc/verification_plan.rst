@@ -357,9 +357,9 @@ Formal proofs
 test (``startup_master`` on ``c_noecho``) in the simulator named in
 ``tools/README.rst`` with every property file bound in. A task passes only when
 SymbiYosys ends in PASS. A failed or undecided proof, a time-out (180 s a task) or
-a missing tool fails the target. With ``JOBS=3`` the whole target took about two
-minutes (1:49 and 2:07 in two runs), of which the two lane proofs took 80 to 110
-seconds and the simulator run about ten seconds.
+a missing tool or solver fails the target. With ``JOBS=3`` on a machine shared
+with other builds, the whole target took 2:29, of which the two lane proofs took
+109 and 132 seconds and the BACKOFF proof 59 seconds.
 
 Each property file in ``dv/formal`` is bound to its unit and holds every property
 twice: as a clocked ``assert property`` of one expression for the proof, because
