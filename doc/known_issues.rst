@@ -67,14 +67,11 @@ Weaknesses
   with small changes to the RTL elsewhere, so it is the next one to restructure.
 - The layout carries about 6,700 hold delay cells, because the clock uncertainty of
   0.2 ns in the constraints also applies to hold. The constraint was not changed.
-- With the default gears the master adapts in gear 2 only, because its
-  8,192-symbol hold outlasts gears 0 and 1. On c1000 at +100 and -100 ppm with
-  seeds 1 to 4 it entered DATA 18,637 to 20,150 symbols after its CONVERGE began,
-  under half of the default CONVERGE timeout (49,152 slots), and reached a slicer
-  SNR of 30.0 to 30.6 dB over 200,000 symbols (``make test TEST=link2 CABLE=c1000
-  PPM=+100 SEED=1``). Over the first 2,000 DATA symbols of three start-order tests
-  on c1000 its SNR was 18.0 to 18.6 dB (``make test TEST=order_together
-  CABLE=c1000 PPM=+100 SEED=1``), so it enters DATA far from converged.
+- The master enters DATA far from converged. Over the first 2,000 DATA symbols of
+  the eight start-order tests on c1000 its slicer SNR was 20.3 to 20.9 dB, against
+  28.8 to 32.8 dB at the slave (``make test TEST=order_together CABLE=c1000
+  PPM=+100 SEED=1``). It reaches 31.3 to 31.8 dB over 200,000 symbols in ``link2``
+  on c1000 at +100 and -100 ppm with seeds 1 to 4.
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
   the target, and on short 56.6 to 56.9 dB.
 - The reference model predicts readback completion, TDR completion and a few

@@ -82,9 +82,9 @@ register defaults unless the test sets a field. The cable models are those of
 | slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 5,401, 29.9 dB, 0 errors in 200,056 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
 | slave mode, c1000 -100 ppm | as above | DATA after 6,491, 30.0 dB, 0 errors in 200,071 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
 | slave mode, c300_stub +100 ppm | as above | DATA after 5,263, 34.1 dB, 0 errors in 200,057 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 5,844, SNR 34.6 dB (master 33.7 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, short -100 ppm | as above | slave DATA after 5,909, SNR 36.6 dB (master 35.3 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
-| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 5,359 and 7,488, SNR 30.4 and 30.1 dB (master 30.0 and 30.0 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
+| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 5,844, SNR 34.6 dB (master 34.8 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, short -100 ppm | as above | slave DATA after 5,909, SNR 36.6 dB (master 35.0 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
+| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 5,359 and 7,488, SNR 30.2 and 30.0 dB (master 31.7 and 31.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | RTL line and branch coverage over the single-instance suite | at least 90% each | 97.6% of lines (897 of 919), 92.2% of branches (509 of 552) | `make coverage` |
 | formal proofs | every one passes | 8 of 8 tasks, and the bound properties hold in the simulated run | `make formal` |
