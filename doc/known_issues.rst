@@ -53,25 +53,36 @@ Weaknesses
 - The unit testbenches were written by the designers of their units from the
   specification. Their expected values are independent code, but not an
   independent reading. The top-level tests and the reference model are.
-- The cell area is 94.1% of the limit by ``make synth``, against the plan's
-  estimate of about 87.6%. It went from 97,034 to 94,122 NAND2 in this round, with
-  HOLD, the slave's QUIET, the master-mode main tap and the lane command stage
-  added, paid for by the lane ALU and tree, the Gardner product on the FFE
-  multipliers and up to 32 bits behind one clock gate.
+- The cell area is 94.2% of the limit by ``make synth`` (94,192 NAND2), against the
+  plan's estimate of about 87.6%.
 - Synthesis aims at 85% of the period. At the full period it gives spare time back
   for area until its own layout estimate is just met, and the slack with ideal
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
-- With ideal clocks the thinnest path of ``make synth`` is now the load constant
-  in ``hek_ecctl`` (from the phase select through the ten-term sum into ``load_q``),
-  at +0.26 ns, against +1.37 ns for the lane ALU paths. Like the others it moves
-  with small changes to the RTL elsewhere, so it is the next one to restructure.
-- The layout carries about 6,700 hold delay cells, because the clock uncertainty of
+- With ideal clocks the slack of ``make synth`` is +0.51 ns. The thinnest paths are
+  the load constant in ``hek_ecctl`` (from the phase select through the ten-term
+  sum into ``load_q``), which measured +0.24 to +0.77 ns over several runs, and the
+  DFE's MSE (+0.11 to +0.82 ns), against about +1.3 ns for the lane ALU paths. They
+  move with small changes to the RTL elsewhere, so they are the next ones to
+  restructure.
+- The layout carries about 7,100 hold delay cells, because the clock uncertainty of
   0.2 ns in the constraints also applies to hold. The constraint was not changed.
 - The master enters DATA far from converged. Over the first 2,000 DATA symbols of
   the eight start-order tests on c1000 its slicer SNR was 20.3 to 20.9 dB, against
   28.8 to 32.8 dB at the slave (``make test TEST=order_together CABLE=c1000
   PPM=+100 SEED=1``). It reaches 31.3 to 31.8 dB over 200,000 symbols in ``link2``
   on c1000 at +100 and -100 ppm with seeds 1 to 4.
+- The master's phase window was checked against a slave that is still pulling
+  in 100 ppm at one cable delay per cable only (``link2``). The phase sweep of the
+  link testbench runs at 0 ppm. The double-precision twin's slave test measured the
+  pull-in (design review, row H3), but the master's choice against that moving
+  phase was not simulated across the far-end phase.
+- ``make twin-master`` fails on a row without DATA or with symbol errors, but not
+  on a low SNR. Its lowest rows are c1000 at far-end phases 0.375 and 0.875, at
+  26.0 dB, and it runs one seed at 0 ppm.
+- In the echo-tail study (``make twin-tail``) HOLD on c1000_open ends on the
+  design's own leftover echo (about 1,930 LSB^2 against a ``RESID_THR`` of 64)
+  rather than on the far end, because the study switches the residual check off
+  to reach HOLD at all on that cable.
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
   the target, and on short 56.6 to 56.9 dB.
 - The reference model predicts readback completion, TDR completion and a few

@@ -73,8 +73,8 @@ register defaults unless the test sets a field. The cable models are those of
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | 94,122 NAND2 (94.1%) | `make synth` |
-| setup slack at 75 MHz, slow corner, before layout | not negative | +0.26 ns with ideal clocks and wires by fan-out, +2.07 ns by the synthesis estimate | `make synth` |
+| cell area | at most 100,000 NAND2 | 94,192 NAND2 (94.2%) | `make synth` |
+| setup slack at 75 MHz, slow corner, before layout | not negative | +0.51 ns with ideal clocks and wires by fan-out, +2.05 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 72.5 (72.5, 72.6), c300_stub 77.7 (75.4, 78.0), short 69.3 (70.3, 70.6), c_tail 64.5 (64.2, 64.6), c1000_open 23.3 dB | `make test TEST=probe_init CABLE=... SEED=...` |
 | ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.3 (59.4, 60.3), c300_stub 60.6 (59.4, 60.7), short 56.8 (56.6, 56.9), c_tail 55.7 (55.9, 55.3) dB, c1000_open not reached | `make test TEST=probe_init CABLE=... SEED=...` |
@@ -84,13 +84,13 @@ register defaults unless the test sets a field. The cable models are those of
 | slave mode, c300_stub +100 ppm | as above | DATA after 5,263, 34.1 dB, 0 errors in 200,057 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
 | two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 5,844, SNR 34.6 dB (master 34.8 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
 | two blocks, short -100 ppm | as above | slave DATA after 5,909, SNR 36.6 dB (master 35.0 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
-| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 5,359 and 7,488, SNR 30.2 and 30.0 dB (master 31.7 and 31.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
+| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 5,359 and 7,488, SNR 30.2 and 30.0 dB (master 31.7 and 31.5 dB, DATA 52,083 and 52,097 symbols after its own probe), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | RTL line and branch coverage over the single-instance suite | at least 90% each | 97.6% of lines (897 of 919), 92.2% of branches (509 of 552) | `make coverage` |
 | formal proofs | every one passes | 8 of 8 tasks, and the bound properties hold in the simulated run | `make formal` |
-| layout of the whole design (34,865 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 46,643 cells, 835,655 um2, 67.4% of a 1,323,580 um2 die | `make pnr` |
-| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +2.82 ns slow, +4.18 ns fast | `make pnr` |
-| hold slack after layout | not negative at the slow and fast corners | +0.26 ns slow, +0.08 ns fast | `make pnr` |
+| layout of the whole design (34,596 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 45,993 cells, 833,494 um2, 67.3% of a 1,322,450 um2 die | `make pnr` |
+| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.00 ns slow, +4.24 ns fast | `make pnr` |
+| hold slack after layout | not negative at the slow and fast corners | +0.19 ns slow, +0.08 ns fast | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent | `make eq` |
 | synthesized netlist from X through reset | every output known | 0 errors in 22,019 cycles | `make gls` |
 | synthesized netlist, one top-level test | passes | `reset_apb` (c_noecho, seed 1) passed | `make gls` |
