@@ -447,4 +447,7 @@ slots before its first loud block (``p_hold_bound``).
 Not covered yet
 ---------------
 
-The layout flow is not run yet. The known issues list what is missing and why.
+The link testbench's tests are not in the coverage figures, the synthesized
+netlist runs only ``reset_apb`` and ``retries`` (``make gls``), and the master's
+phase window is met by a slave pulling in 100 ppm at one cable delay per cable
+only. The known issues list these with their reasons.
