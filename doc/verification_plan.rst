@@ -462,4 +462,7 @@ check this in simulation, and no proof of ``hek_rxfront`` states it yet.
 Not covered yet
 ---------------
 
-The layout flow is not run yet. The known issues list what is missing and why.
+The link testbench's tests are not in the coverage figures, the synthesized
+netlist runs only ``reset_apb`` and ``retries`` (``make gls``), and the master's
+phase window is met by a slave pulling in 100 ppm at one cable delay per cable
+only. The known issues list these with their reasons.
