@@ -283,8 +283,8 @@ longer matches anything, or when a test outside the known failures fails.
 A line counts as hit when every statement block that lists it was run, and a
 branch is one arm of an ``if``, a ``case`` or a ``?:``. The report gives the figures
 by unit and lists the lines and branch arms that were not reached. On two jobs the
-whole target took about 10 minutes, of which about 2.5 went to the build. It was not
-timed on eight cores.
+whole target took about 10 minutes, of which about 2.5 went to the build. On six
+jobs of a shared machine it took 16.5 minutes.
 
 Exclusions and cover points that are still waiting for a test are listed with their
 reason in ``dv/cov/exclusions.txt``. A line or branch may be excluded only when it
@@ -323,20 +323,20 @@ target.
      - lines
      - branches
    * - ``hek_dfe``
-     - 97.9% (188 of 192)
-     - 88.2% (60 of 68)
+     - 98.0% (193 of 197)
+     - 88.6% (62 of 70)
    * - ``hek_ecctl``
-     - 99.1% (111 of 112)
-     - 89.3% (100 of 112)
+     - 99.1% (114 of 115)
+     - 89.7% (104 of 116)
    * - ``hek_ffe``
-     - 98.4% (121 of 123)
-     - 94.2% (81 of 86)
+     - 100.0% (123 of 123)
+     - 94.3% (83 of 88)
    * - ``hek_lanes``
      - 100.0% (8 of 8)
-     - 100.0% (18 of 18)
+     - 100.0% (16 of 16)
    * - ``hek_probe``
-     - 93.8% (137 of 146)
-     - 94.7% (108 of 114)
+     - 95.9% (140 of 146)
+     - 96.5% (110 of 114)
    * - ``hek_regs``
      - 98.9% (184 of 186)
      - 100.0% (14 of 14)
@@ -347,8 +347,8 @@ target.
      - 94.8% (73 of 77)
      - 98.1% (53 of 54)
    * - all units
-     - 97.6% (897 of 919)
-     - 92.2% (509 of 552)
+     - 98.2% (910 of 927)
+     - 92.7% (517 of 558)
 
 Formal proofs
 -------------
