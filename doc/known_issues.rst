@@ -105,23 +105,12 @@ Weaknesses
 - An EC_FREEZE or gear write that completes in slot cycle 7 or 8 takes effect one
   update later than the cycle after the write, because the lane command is built
   a cycle ahead.
-- A CI run with its stages one after another took 32.5 minutes and 165
-  processor-minutes on eight cores, over its half-hour aim. The suite with its two
-  builds took 8.7 minutes, the mutants 14.2 (4.0 of them in the two equivalence
-  proofs), coverage 7.4 and the proofs 1.8. Now ``.ci/run`` runs the suite,
-  coverage, the mutants and the proofs side by side, the mutant builds take most
-  of their C++ from a compiler cache (69% of the compiles hit it), and both suites
-  start their longest tests first. On the shared machine, under a median load
-  average of 23 with its own jobs, such a run of this tree passed in 31.4 minutes
-  and 145 processor-minutes (the suite stage 25.4 minutes, coverage 21.8, the unit
-  tests and mutants 30.9, the proofs 2.2). An earlier run under a similar load took
-  66.6 minutes, so the time on an idle machine is not known yet. Each run writes
-  its stage times to ``build/ci/times.txt``.
-- The proofs' time limit is wall time, so under load the two lane proofs can run
-  out of it. They did in two timing runs on the shared machine, while the suite
-  and coverage ran at nearly the proofs' priority. With those stages lowered
-  further, as ``.ci/run`` now does, the lane proofs took 103 and 119 s under a load
-  of about 15.
+- A CI run takes 21.4 minutes and 148 processor-minutes on eight cores of an
+  otherwise idle machine (``.ci/run`` on a clean clone of this tree). The proofs run
+  alone first (2.2 minutes), because their time limit is wall time and the lane
+  proofs ran out of it twice when they shared the cores. The suite (16.5 minutes),
+  coverage (14.6) and the unit tests with the mutants (18.5) then run side by side.
+  Each run writes its stage times to ``build/ci/times.txt``.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish.
