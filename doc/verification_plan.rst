@@ -266,7 +266,9 @@ model against the single-ended channel and against a direct sum.
        without using a retry
    * - ``sweep2_0`` to ``sweep2_7``
      - master-mode phase sweep: the slave-to-master path is delayed by k/8 symbol on
-       every cable, and every point reaches DATA with no symbol errors
+       every cable at 0 ppm, and on c1000 also at +100 and -100 ppm, where the
+       master's phase window meets a slave that is still pulling in. Every point
+       reaches DATA with no symbol errors
 
 Coverage
 --------
@@ -463,6 +465,6 @@ Not covered yet
 ---------------
 
 The link testbench's tests are not in the coverage figures, the synthesized
-netlist runs only ``reset_apb`` and ``retries`` (``make gls``), and the master's
-phase window is met by a slave pulling in 100 ppm at one cable delay per cable
-only. The known issues list these with their reasons.
+netlist runs only ``reset_apb`` and ``retries`` (``make gls``), and the link phase
+sweep at 100 ppm runs on c1000 only. The known issues list these with their
+reasons.
