@@ -349,12 +349,12 @@ otherwise.
        3.1/64 symbol after the window opened. With ``KP_SHIFT`` 4 the pull-in
        took up to 16,494 symbols and the phase moved by 13.4/64 symbol after the
        window. On c300_stub and short every setting settled within 3,100
-       symbols. The link phase sweep at 100 ppm was not added.
-     - ``link2`` on c1000 at +100 and -100 ppm covers one cable delay. The phase
-       sweep runs at 0 ppm only, where the slave has no offset to pull in, so no
-       top-level test covers the window at 100 ppm across the far-end phase. The
-       pull-in figures are from ``dv/c/test/twin_study.c`` run by hand with
-       ``--test slave --loop 1 --horizon 65536``.
+       symbols. The link phase sweep now also runs at 100 ppm on c1000.
+     - ``link2`` on c1000 at +100 and -100 ppm, and the link phase sweep
+       (``sweep2_0`` to ``sweep2_7``) on c1000 at +100 and -100 ppm, 16 of 16
+       points in DATA with no symbol error. The pull-in figures are from
+       ``dv/c/test/twin_study.c`` run by hand with ``--test slave --loop 1
+       --horizon 65536``.
    * - H4
      - A master can reach DATA during its hold. The MSE falls from 2^20 - 1 below
        ``DATA_THR`` in 352 symbols at the earliest, and the first activity window

@@ -72,11 +72,11 @@ Weaknesses
   28.8 to 32.8 dB at the slave (``make test TEST=order_together CABLE=c1000
   PPM=+100 SEED=1``). It reaches 31.3 to 31.8 dB over 200,000 symbols in ``link2``
   on c1000 at +100 and -100 ppm with seeds 1 to 4.
-- The master's phase window was checked against a slave that is still pulling
-  in 100 ppm at one cable delay per cable only (``link2``). The phase sweep of the
-  link testbench runs at 0 ppm. The double-precision twin's slave test measured the
-  pull-in (design review, row H3), but the master's choice against that moving
-  phase was not simulated across the far-end phase.
+- In the link phase sweep on c1000 at +100 and -100 ppm every point reaches DATA
+  with no symbol error, but the master's slicer SNR over the 5,000 symbols after
+  DATA entry is as low as 19.7 dB at two of the sixteen points (far-end phases
+  about 0.73 and 0.23), against 29.3 to 30.7 dB at the slave. The sweep has no SNR
+  target.
 - ``make twin-master`` fails on a row without DATA or with symbol errors, but not
   on a low SNR. Its lowest rows are c1000 at far-end phases 0.375 and 0.875, at
   26.0 dB, and it runs one seed at 0 ppm.
