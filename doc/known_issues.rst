@@ -105,17 +105,19 @@ Weaknesses
 - An EC_FREEZE or gear write that completes in slot cycle 7 or 8 takes effect one
   update later than the cycle after the write, because the lane command is built
   a cycle ahead.
-- A CI run takes 21.4 minutes and 148 processor-minutes on eight cores of an
+- A CI run takes 22.0 minutes and 156 processor-minutes on eight cores of an
   otherwise idle machine (``.ci/run`` on a clean clone of this tree). The proofs run
-  alone first (2.2 minutes), because their time limit is wall time and the lane
-  proofs ran out of it twice when they shared the cores. The suite (16.5 minutes),
-  coverage (14.6) and the unit tests with the mutants (18.5) then run side by side.
+  alone first (1.8 minutes), because their time limit is wall time and the lane
+  proofs ran out of it twice when they shared the cores. The suite (17.7 minutes),
+  coverage (14.2) and the unit tests with the mutants (19.8) then run side by side.
   Each run writes its stage times to ``build/ci/times.txt``.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish.
 - The DFE and timing unit testbenches repeat the same checking and random number
   helpers, which could be shared.
+- The equalizer checks of ``make model-test`` repeat the same start-up sequence of
+  register writes, which could be one function.
 - The lane tail proof checks lane 0 of 24, and the two lane proofs take 80 to 110
   seconds each, over the one minute aimed at.
 - The phase of the far end printed by ``link2`` is taken at the end of the test,
