@@ -334,10 +334,8 @@ module hek_dfe
   // shift, whose step is zero. That also covers the master's gear age, which wraps
   // early in its hold.
 
-  assign lms_hold = ffe_age_i <= (ctl_i.role ? GearAgeWidth'(EqHoldSymbols + 1) :
-      GearAgeWidth'(MasterHoldSymbols + 1));
-  assign gear_age = ffe_age_i - (ctl_i.role ? GearAgeWidth'(UpdateAgeLag) :
-      GearAgeWidth'(UpdateAgeLag + MasterGearOffset));
+  assign lms_hold = ffe_age_i <= eq_hold_symbols(ctl_i.role) + GearAgeWidth'(1'b1);
+  assign gear_age = ffe_age_i - (GearAgeWidth'(UpdateAgeLag) + gear_age_offset(ctl_i.role));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -594,8 +592,7 @@ module hek_dfe
     end else if (ctl_i.converge_start) begin
       past_hold_q <= 1'b0;
     end else if (slicer_valid_q) begin
-      past_hold_q <= ffe_age_i > (ctl_i.role ? GearAgeWidth'(EqHoldSymbols) :
-          GearAgeWidth'(MasterHoldSymbols));
+      past_hold_q <= ffe_age_i > eq_hold_symbols(ctl_i.role);
     end
   end
 

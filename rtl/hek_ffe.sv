@@ -168,14 +168,12 @@ module hek_ffe
   logic lms_hold;
 
   // The master's gear age wraps below m_c + 7168, where every update is held anyway.
-  assign gear_age = age_q - (ctl_i.role ? GearAgeWidth'(LmsLag) :
-      GearAgeWidth'(LmsLag + MasterGearOffset));
+  assign gear_age  = age_q - (GearAgeWidth'(LmsLag) + gear_age_offset(ctl_i.role));
   assign head_next = head_q + HeadWidth'(rotate);
 
   // errors of the hold leave the taps alone
-  assign hold_end = ctl_i.role ? GearAgeWidth'(EqHoldSymbols + LmsLag) :
-      GearAgeWidth'(MasterHoldSymbols + LmsLag);
-  assign lms_hold = age_q < hold_end;
+  assign hold_end  = eq_hold_symbols(ctl_i.role) + GearAgeWidth'(LmsLag);
+  assign lms_hold  = age_q < hold_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -381,6 +381,16 @@ package hek_pkg;
     return gears.g2.shift;
   endfunction
 
+  // equalizer hold in symbols from m_c, by role (1 = slave)
+  function automatic logic [GearAgeWidth-1:0] eq_hold_symbols(logic role);
+    return role ? GearAgeWidth'(EqHoldSymbols) : GearAgeWidth'(MasterHoldSymbols);
+  endfunction
+
+  // what the FFE and DFE take off their symbol count before the gear lookup, by role
+  function automatic logic [GearAgeWidth-1:0] gear_age_offset(logic role);
+    return role ? '0 : GearAgeWidth'(MasterGearOffset);
+  endfunction
+
   // from hek_ffe to hek_timing: the detector product u = (b * (a - c)) >>> 4, or in
   // master mode a term of the main tap's phase measurement, value plus carry
   typedef struct packed {
