@@ -116,8 +116,17 @@ module hek_lanes
     ));
     assign borrow[lane] = product && lane_cmd_i.minus[lane];
 
-    `HEK_ASSERT(a_word_no_wrap,
-                lane_cmd_i.shift && !$isunknown({sign, top}) |-> tail[WordWidth-1] == sign)
+`ifndef SYNTHESIS
+    // The wrap check compares with the sign of a plain sum rather than with the ALU's own
+    // carry logic, so that it stays independent of what it checks.
+    logic signed [WordWidth:0] exact_sum;
+    assign exact_sum = (WordWidth + 1)'(base) + (WordWidth + 1)'(addend) + $signed(
+        (WordWidth + 1)'(lane_cmd_i.minus[lane])
+    );
+`endif
+    `HEK_ASSERT(
+        a_word_no_wrap,
+        lane_cmd_i.shift && !$isunknown(exact_sum) |-> tail[WordWidth-1] == exact_sum[WordWidth])
   end
 
   // Reduction tree of 23 adders, balanced. Each adder and the accumulator take one borrow
