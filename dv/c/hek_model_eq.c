@@ -8,6 +8,11 @@ int32_t hek_m_eq_r(const struct hek_model *m, long long n, int p) {
   return m->r_ring[ring(n)][p];
 }
 
+/* symbols of the equalizer hold, counted from m_c */
+static long long eq_hold(const struct hek_model *m) {
+  return m->role == 0 ? HEK_EQ_HOLD_MASTER : HEK_EQ_HOLD;
+}
+
 static int eq_d(const struct hek_model *m, long long n) {
   if (n < m->eq_first) return 0;
   return m->d_ring[ring(n)];
@@ -139,9 +144,8 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   if (tag == PH_CONVERGE) {
     uint32_t data_thr = hek_field(m->mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT);
     uint32_t hold_exp = hek_field(m->converge, HEK_CONVERGE_HOLD_EXP_MASK, HEK_CONVERGE_HOLD_EXP_SHIFT);
-    long long eq_hold = m->role == 0 ? HEK_EQ_HOLD_MASTER : HEK_EQ_HOLD;
     int good = (uint32_t)m->mse < data_thr && m->window_done && m->window_active &&
-               n - m->eq_first >= eq_hold;
+               n - m->eq_first >= eq_hold(m);
     m->hold = good ? m->hold + 1 : 0;
     if (m->hold >= (1LL << hold_exp) && !m->data_due) {
       m->data_due = 1;
@@ -161,7 +165,7 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
 static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) {
   int sign = hek_sgn(m->err_ring[ring(k)]);
   long long age = k - m->eq_first;
-  int held = age < (m->role == 0 ? HEK_EQ_HOLD_MASTER : HEK_EQ_HOLD);
+  int held = age < eq_hold(m);
   long long gear_age = m->role == 0 ? age - HEK_GEAR_OFFSET_MASTER : age;
   int i;
   if (dfe_on) m->dfe_done = k;
