@@ -105,11 +105,11 @@ Weaknesses
 - An EC_FREEZE or gear write that completes in slot cycle 7 or 8 takes effect one
   update later than the cycle after the write, because the lane command is built
   a cycle ahead.
-- A CI run takes 22.0 minutes and 156 processor-minutes on eight cores of an
+- A CI run takes 23.8 minutes and 169 processor-minutes on eight cores of an
   otherwise idle machine (``.ci/run`` on a clean clone of this tree). The proofs run
-  alone first (1.8 minutes), because their time limit is wall time and the lane
-  proofs ran out of it twice when they shared the cores. The suite (17.7 minutes),
-  coverage (14.2) and the unit tests with the mutants (19.8) then run side by side.
+  alone first (1.7 minutes), because their time limit is wall time and the lane
+  proofs ran out of it twice when they shared the cores. The suite (19.8 minutes),
+  coverage (16.5) and the unit tests with the mutants (21.7) then run side by side.
   Each run writes its stage times to ``build/ci/times.txt``.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not

@@ -332,7 +332,7 @@ target.
      - 89.7% (104 of 116)
    * - ``hek_ffe``
      - 100.0% (123 of 123)
-     - 94.3% (83 of 88)
+     - 94.2% (81 of 86)
    * - ``hek_lanes``
      - 100.0% (8 of 8)
      - 100.0% (16 of 16)
@@ -350,7 +350,7 @@ target.
      - 98.1% (53 of 54)
    * - all units
      - 98.2% (910 of 927)
-     - 92.7% (517 of 558)
+     - 92.6% (515 of 556)
 
 Formal proofs
 -------------
