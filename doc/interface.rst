@@ -279,10 +279,11 @@ Echo canceller
 Tap k (0 to 191) has phase p = k mod 2 and symbol lag j = k div 2. With the
 converter latency L (``CONV_LATENCY``, 0 to 7), the estimate for pair n is
 
-    est[n][p] = sum over j = 0..95 of c[2j+p] * x[n - 1 - L - j]
+    est[n][p] = sum over j = 0..95 of c[2j+p] * x[n - 1 - L - j] + (t_p[n] >>> 8)
 
 where c[k] is bits 27 to 8 of tap k's 28-bit word, a signed Q11.8 value in ADC
-LSB. The sum is exact (27 bits). Tap 0 therefore covers the sample taken L + 1
+LSB, and t_p[n] is the estimate of the echo tail beyond the span (see Echo tail,
+0 with ``TAIL_EN`` clear). The sum is exact (27 bits). Tap 0 therefore covers the sample taken L + 1
 slots after the launch slot of its symbol. The channel places its echo so that the
 hybrid peak falls in the first taps at the default L = 1.
 
@@ -376,6 +377,267 @@ w = (h + u) mod 8:
 
 A 10-cycle slot updates 48 coefficients and four such slots refresh all 192. The
 updates of a slot happen after its pass, so est[s] uses the words before them.
+
+Echo tail
+~~~~~~~~~
+
+On a long line with an open far end the echo is still decaying when it leaves
+the 96-symbol span. On the open 1,000 m cable about -30 dB of the echo energy
+falls beyond it. The block models that part as one decaying exponential per
+phase. A unit state u, shared by both phases, is fed with the symbol that has
+just left the span, and each phase p has a gain k_p. Each phase keeps its tail
+estimate t_p = k_p * u as a state of its own, so after the load the tail needs
+no multiplier. The gain is loaded from the same period as the taps, and from
+CONVERGE on it adapts by sign-sign LMS.
+
+All tail values are signed two's complement. The decay of a value z by the pole
+is
+
+    decay(z) = z - (z >>> A) - (z >>> B)
+
+where the term with B is left out when B is 0, so the pole is
+r = 1 - 2^-A - 2^-B, without its last term in that case.
+A and B come from the ``POLE`` field through this table, and NORM is
+16,384 * (1 - r^2), which is an integer or is rounded as shown:
+
+.. list-table:: Tail poles
+   :header-rows: 1
+
+   * - ``POLE``
+     - A
+     - B
+     - r
+     - NORM
+   * - 0
+     - 4
+     - 0
+     - 0.937500
+     - 1984
+   * - 1
+     - 5
+     - 6
+     - 0.953125
+     - 1500
+   * - 2
+     - 5
+     - 7
+     - 0.960938
+     - 1255
+   * - 3
+     - 5
+     - 8
+     - 0.964844
+     - 1132
+   * - 4
+     - 5
+     - 0
+     - 0.968750
+     - 1008
+   * - 5
+     - 6
+     - 7
+     - 0.976563
+     - 759
+   * - 6
+     - 6
+     - 8
+     - 0.980469
+     - 634
+   * - 7
+     - 6
+     - 9
+     - 0.982422
+     - 571
+   * - 8
+     - 6
+     - 0
+     - 0.984375
+     - 508
+   * - 9
+     - 7
+     - 8
+     - 0.988281
+     - 382
+   * - 10
+     - 7
+     - 9
+     - 0.990234
+     - 318
+   * - 11
+     - 7
+     - 0
+     - 0.992188
+     - 255
+   * - 12
+     - 8
+     - 9
+     - 0.994141
+     - 191
+   * - 13
+     - 8
+     - 0
+     - 0.996094
+     - 128
+   * - 14
+     - 9
+     - 10
+     - 0.997070
+     - 96
+   * - 15
+     - 9
+     - 0
+     - 0.998047
+     - 64
+
+With ``TAIL_EN`` clear, k_p and t_p stay 0 for the whole attempt, so the block
+behaves exactly as it does without the tail.
+
+Unit state
+^^^^^^^^^^
+
+u is 24 bits wide, Q8.16, so one symbol is 2^16. u[n] denotes the value that
+pair n uses. u starts warm at slot L + 96, as if the PN period had already run
+once before the lead-in:
+
+    u = 0, then u = sat24(decay(u) + x[m] * 2^16) for m = 32255, 32256, ..., 32766,
+    and u[L + 96] is the result
+
+These are the last 512 symbols of the period that starts with x[0], so they
+precede x[0] in the cyclic sequence. They follow from ``PN_SEED`` and are sent
+only at the end of CORRELATE, so the block computes them ahead. From the next
+slot on, in every slot of the attempt,
+
+    u[n] = sat24(decay(u[n - 1]) + x[n - 97 - L] * 2^16)
+
+x[n - 97 - L] is the symbol that has just left the span, since est[n][p] uses
+x[n - 1 - L - j] for j up to 95. u is not used before slot L + 97. Its 14-bit
+rounded form, Q8.6, is
+
+    v[n] = sat14((u[n] + 2^9) >>> 10)
+
+We start u warm because the window is then cyclic for u, as it is for the taps.
+Started cold, the products of the window's first few hundred pairs with the
+span's own echo bias the gain, by 4% on the open 1,000 m cable with the reset
+``PN_SEED``.
+
+Gain
+^^^^
+
+For every pair n of the correlation window, each phase accumulates the raw
+sample against u on the FFE's multipliers, which are idle from PROBE to LOAD.
+The products of pair n are taken in slot n + 1, together with its correlation
+pass. The first pair of the window sets P_p = y[n][p] * v[n], the others
+
+    P_p = sat32(P_p + y[n][p] * v[n])
+
+In slot L + 32867, after the sum pass has given C_p, the gain of each phase
+becomes
+
+    K_p = sat14((P_p + 2^15) >>> 16)
+    k_p = sat24(((K_p * NORM) >>> 3) + 4 * C_p - 2 * (C_p >>> A) - 2 * (C_p >>> B))
+
+with the C_p >>> B term left out when B is 0. k_p is Q7.16 in ADC LSB. This is
+the least-squares gain of the period's samples on u,
+k = (1 - r^2) * (P/64 + C_p / a) / 32768 with a = 1 - r. Because u runs
+cyclically over the window, the share of the span's echo that the PN's nonzero
+mean puts into P_p, and the share of the DC offset, together come to -C_p / a,
+and (1 - r^2) / a = 2 - a is a pair of shifts. The correlation part of k_p
+saturates at about 8191 * NORM / 2^19 LSB (11.9 LSB at the reset pole), and
+one step of K_p is NORM / 2^19 LSB.
+
+Tail estimate
+^^^^^^^^^^^^^
+
+t_p is 28 bits wide, Q11.16 in ADC LSB. It is set once, for pair L + 32870, to
+
+    t_p[L + 32870] = sat28((k_p * v[L + 32870]) >>> 6)
+
+and for every later pair of the attempt
+
+    t_p[n] = sat28(decay(w_p) + x[n - 97 - L] * k_p)
+
+where w_p is t_p[n - 1] plus the LMS correction of slot n - 1 if that slot
+updates the tail (below), and t_p[n - 1] otherwise, and k_p is its value after
+slot n - 1. In every filter slot t_p[n] >>> 8 joins est[n][p] (see the estimate
+above) as the start value of the lanes' per-phase accumulator, so the tail takes
+no tree input and no cycle. est stays exact in 27 bits, because the taps' part is
+below 96 * 2^19 and t_p >>> 8 below 2^19 in magnitude.
+
+LMS of the tail
+^^^^^^^^^^^^^^^
+
+Slot s updates the tail when it runs LMS, pair s - 1 is a CONVERGE or DATA pair,
+``EC_FREEZE`` is clear and ``TAIL_EN`` is set. So HOLD pairs, LOAD pairs and the
+first CONVERGE slot after HOLD update nothing. With
+sigma_p = sgn(res[s-1][p]) * sgn(u[s-1]) and sgn(0) = 0,
+
+    k_p = sat24(k_p + sigma_p * 2^(16 - TAIL_STEP))
+    w_p = sat28(t_p[s] + sigma_p * (u[s] >>> TAIL_STEP))
+
+so k_p moves by 2^-``TAIL_STEP`` LSB and t_p by the same step times u[s]. t_p
+then keeps following k_p * u without a product, within the rounding of the
+shifts. ``TAIL_STEP`` is read per update.
+
+The loaded gain is already the least-squares one, so the tail's LMS is there to
+follow drift. At the reset step k_p can move by 458 LSB per second, and the
+converged ERLE moved by less than 0.1 dB for any step from 10 to 16 on every
+cable (``make twin-tail``).
+
+Cut slots and failed attempts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A cut slot from L + 98 (the first product) to L + 32867 leaves k_p undefined
+until slot 0 of the next attempt. A later cut slot makes no update and leaves k_p
+as it is. The attempt ends at the next slot start in either case, so u and t_p
+are not used again. k_p is set to 0 at slot 0 of every attempt, and after a
+failed attempt, STOP or link loss it keeps its value until then. It resets to 0.
+
+Registers and readback
+^^^^^^^^^^^^^^^^^^^^^^
+
+``HEK_TAIL`` holds ``POLE``, ``TAIL_EN`` and ``TAIL_STEP`` and reads back as
+written. ``HEK_TAIL_GAIN`` returns k_0 and k_1, each as bits 23 to 8 (Q7.8). k_p changes
+only at slot boundaries, so a read sees the load of slot L + 32867 and the update
+of an LMS slot from the first cycle of the next slot on.
+
+What the gain leaves out
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The period's own tail enters the DC estimate as H_tail / 32671 per phase (H_tail
+being the sum of that phase's echo beyond the span), and the taps carry the
+opposite. The tail's own share of the PN's mean biases k_p by about
+-(2 - a) / (32767 * a) of itself (0.26% at the reset pole). Neither is corrected.
+On the open 1,000 m cable they come to less than -80 dB of the echo. Noise in
+the period and the step of K_p leave k_p a few thousandths of an LSB off zero on
+a cable without a tail beyond the span. Over the first 256 filter pairs that adds
+at most -81 dB of the echo with the reset ``PN_SEED``, and -90 dB with ``PN_SEED``
+0x0089, in the double-precision twin (``make twin-tail``).
+
+Choice of the tail
+^^^^^^^^^^^^^^^^^^
+
+We chose one pole because it needs two shifts per state and no multiplier after
+the load, and because a second pole buys little. A least-squares fit of one
+exponential per phase to the open 1,000 m cable's table leaves 49.3 dB against a
+white input at r = 0.977, and two poles reach only 49.8 dB, because the tail
+holds the dispersion of the far-end reflection and a second, opposite reflection
+one round trip later. The reset pole 5 (r = 0.9766) is the table's entry nearest
+that optimum, and it beat its neighbours 4 and 6 by 1.4 to 7 dB in the twin.
+
+The initial ERLE depends on which part of the PN sequence falls into the first
+256 filter pairs, because a one-pole tail misses mostly at low frequencies. With
+the reset ``PN_SEED`` (0x7FFF) those pairs see the start of the sequence after the
+all-ones state, whose long unbalanced runs put the open 1,000 m cable at 43.5 dB
+initial (47.2 to 47.5 dB after 50,000 symbols of LMS, far end silent). With
+``PN_SEED`` 0x0089, the lowest seed whose first 512 symbols have every 32-symbol
+sum within +-8, it reaches 48.0 dB initial and 47.8 to 48.2 dB after LMS. Without
+the tail the same cable reaches 19.8 and 31.8 dB initial with the two seeds.
+
+``make twin-tail`` runs the fixed-point tail of this section, its float twin,
+the block without a tail and the one-pole bound on every cable, with three
+channel seeds and both PN seeds, far end silent. It measures the initial ERLE
+over the first 256 filter pairs, as ``probe_init`` does, and the converged ERLE
+over 4,096 pairs after 50,000 symbols of CONVERGE.
 
 Cut slots
 ~~~~~~~~~
@@ -974,11 +1236,19 @@ return 0. Unused bits read 0 and ignore writes.
      - ``HEK_PEER``
      - RW
      - [9:0] PEER_BLOCKS (548), [15:12] PEER_TIMEOUT (4), [23:16] SLAVE_QUIET (32)
+   * - 0x70
+     - ``HEK_TAIL``
+     - RW
+     - [3:0] POLE (5), [8] TAIL_EN (1), [15:12] TAIL_STEP (14)
+   * - 0x74
+     - ``HEK_TAIL_GAIN``
+     - RO
+     - [15:0] K0 (0), [31:16] K1 (0)
 
 Every configuration field is live: it applies from the cycle after the write, with
-three exceptions. ``CONV_LATENCY``, ``PN_SEED`` and ``ROLE`` are sampled when QUIET is
-entered and hold for the attempt, because changing them mid-attempt would
-misalign the taps. The gear fields are read per update, so a gear change applies
+these exceptions. ``CONV_LATENCY``, ``PN_SEED``, ``ROLE``, ``POLE`` and ``TAIL_EN`` are
+sampled when QUIET is entered and hold for the attempt, because changing them
+mid-attempt would misalign the taps or the tail. The gear fields are read per update, so a gear change applies
 to the next update.
 
 Collisions on one register
