@@ -130,14 +130,14 @@ mutants:
 	dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
 
 # Studies on the double-precision twin (gcc -O2, no testbench)
-#   make twin-tail JOBS=2      echo tail beyond the span, every cable, three seeds
+#   make twin-tail JOBS=4      echo tail beyond the span, every cable, three seeds, two PN seeds
 #   make twin-master JOBS=2    master-mode far-end phase sweep with the main-tap rule
 #   make twin-timing JOBS=2    Gardner against Mueller-Muller, slave mode, c1000 at +-100 ppm
 TWIN_DIR := $(BUILD)/twin
 TWIN_CFLAGS := -O2 -std=c11 -Wall -Wextra -Isw -Idv/c
 TWIN_LIB := dv/c/hek_channel.c $(wildcard dv/c/hek_model*.c) dv/c/hek_twin.c
 TWIN_SEEDS ?= 7 11 13
-TWIN_TAIL_SHIFT ?= 4
+TWIN_PN_SEEDS ?= 0x7FFF 0x0089
 TWIN_CABLES ?= c1000 c300_stub short c_tail c1000_open
 TWIN_FAR_CABLES ?= c_noecho short c300_stub c1000 c_tail
 TWIN_PHASES ?= 0 0.125 0.25 0.375 0.5 0.625 0.75 0.875
@@ -152,16 +152,39 @@ $(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
 	$(DPI_CC) $(TWIN_CFLAGS) $(TWIN_LIB) $< -lm -o $@
 
 .PHONY: twin-tail twin-master twin-timing
-# designs: none, the buildable rule (gain from the last taps, fixed point) in
-# both starts, its float twin, and the least-squares gain from the table as a
-# ceiling that no gain rule can pass
+# Designs: no tail, the specified tail in fixed point, its float twin, and the
+# one-pole least-squares bound from the cable table (best pole, white input).
+# Every cable, channel seed and PN seed, far end silent. A run that does not
+# reach its LMS window, or a row that does not parse, fails the target. The
+# summary holds the tail against the 45 dB target on c1000_open and against
+# a loss of 0.5 dB on the other cables, and prints, not fails.
 twin-tail: $(TWIN_DIR)/tail_study
 	@$< --header 1
 	@for cable in $(TWIN_CABLES); do for seed in $(TWIN_SEEDS); do \
-	  for design in "off" "fixed --start filter" "fixed" "float" "fixed --fraction 2" "ceiling"; do \
-	    echo "--cable $$cable --seed $$seed --shift $(TWIN_TAIL_SHIFT) --start load --design $$design"; \
-	  done; done; done | xargs -P $(JOBS) -L 1 $< > $(TWIN_DIR)/tail.rows; \
-	status=$$?; sort -s -k1,1 -k3,3 -k6,6 -k5,5n -k2,2n $(TWIN_DIR)/tail.rows; exit $$status
+	  echo "--cable $$cable --seed $$seed --design bound"; \
+	  for pn in $(TWIN_PN_SEEDS); do for design in off fixed float; do \
+	    echo "--cable $$cable --seed $$seed --pn-seed $$pn --design $$design"; \
+	  done; done; done; done | xargs -P $(JOBS) -L 1 $< > $(TWIN_DIR)/tail.rows; \
+	status=$$?; sort -s -k1,1 -k2,2n -k3,3 -k4,4 $(TWIN_DIR)/tail.rows; \
+	awk -v cables='$(TWIN_CABLES)' -v seeds='$(TWIN_SEEDS)' -v pns='$(TWIN_PN_SEEDS)' ' \
+	  BEGIN { nc = split(cables, cable, " "); ns = split(seeds, seed, " "); np = split(pns, pn, " "); \
+	    for (i = 1; i <= nc; i++) for (j = 1; j <= ns; j++) { wanted[cable[i] " " seed[j] " - bound"] = 1; \
+	      for (k = 1; k <= np; k++) { p = "0x" toupper(substr(pn[k], 3)); \
+	        wanted[cable[i] " " seed[j] " " p " off"] = 1; wanted[cable[i] " " seed[j] " " p " fixed"] = 1; \
+	        wanted[cable[i] " " seed[j] " " p " float"] = 1 } } } \
+	  { key = $$1 " " $$2 " " $$3 " " $$4 } \
+	  NF != 13 || !(key in wanted) || (key in seen) || ($$4 != "bound" && ($$9 !~ /^-?[0-9.]+$$/ || $$10 !~ /^-?[0-9.]+$$/)) \
+	    { print "twin-tail: unparsed or unexpected row: " $$0; bad++; next } \
+	  { seen[key] = 1; init[key] = $$9; lms[key] = $$10 } \
+	  END { for (key in wanted) if (!(key in seen)) { print "twin-tail: no row for " key; bad++ } \
+	    for (key in seen) { split(key, f, " "); if (f[4] != "fixed" && f[4] != "float") continue; \
+	      base = f[1] " " f[2] " " f[3] " off"; \
+	      if (f[1] == "c1000_open") { if (init[key] < 45.0) print "twin-tail: below 45 dB initial: " key " " init[key] | "sort" } \
+	      else { if (init[base] - init[key] > 0.5) print "twin-tail: initial loss above 0.5 dB: " key " " init[key] " against " init[base] | "sort"; \
+	        if (lms[base] - lms[key] > 0.5) print "twin-tail: converged loss above 0.5 dB: " key " " lms[key] " against " lms[base] | "sort" } } \
+	    close("sort"); \
+	    if (bad) { print "twin-tail: FAILED with " bad " faults"; exit 1 } \
+	    print "twin-tail: every row present" }' $(TWIN_DIR)/tail.rows || status=1; exit $$status
 
 # The far end starts at HOLD entry and two loud blocks end HOLD, as in the
 # single-instance testbench. The twin decides DATA entry on its own slicer and

@@ -73,24 +73,54 @@ static long long master_gear_offset(void) {
   return offset < 0 ? 0 : offset;
 }
 
-/* Recursive echo tail beyond the span, a study option (off unless configured).
-   Tap limits of the gain rule in Q.8 units: 1/4 LSB and 32 LSB. */
-#define HEK_TWIN_TAIL_FLOOR 64.0
-#define HEK_TWIN_TAIL_CEILING 8192.0
+/* Echo tail beyond the span, a study option (off unless configured). One
+   unit state u, fed by the symbol that has just left the span, starts the
+   correlation window warm, as if the period had run before the lead-in, so
+   the window is cyclic for u as it is for the taps. Each phase keeps
+   t_p = k_p * u. k_p is the least-squares gain of the period's samples on u,
+   where the load constant C_p carries the share of the PN's mean and of the
+   offset, and it adapts by sign-sign LMS in CONVERGE and DATA. The float
+   form uses the exact pole and products, the fixed form the specification's
+   widths and rounding. */
+#define TAIL_WARM_STEPS 512
+#define TAIL_LOAD_SLOT 32870
+#define TAIL_U_BITS 24
+#define TAIL_V_BITS 14
+#define TAIL_P_BITS 32
+#define TAIL_KC_BITS 14
+#define TAIL_K_BITS 24
+#define TAIL_T_BITS 28
 
 static struct {
   int mode;
-  int shift;
-  int fraction;
-  int early;
-  int precharge;
+  int shift_a;
+  int shift_b;
+  int step;
+  int lag;
+  int warm;
+  int lms_load;
   int override[2];
   double override_gain[2];
+  double ratio;
+  int norm;
+  int loaded;
+
+  /* float form */
+  double u;
+  double u_previous;
+  double p_sum[2];
   double gain[2];
-  long long gain_q8[2];
+  double gain_load[2];
   double state[2];
-  long long state_fixed[2];
-} tail;
+
+  /* fixed form */
+  int64_t u_fixed;
+  int64_t u_fixed_previous;
+  int64_t p_fixed[2];
+  int64_t kc[2];
+  int64_t gain_fixed[2];
+  int64_t state_fixed[2];
+} tail = {.step = 14, .lag = HEK_SPAN, .warm = 1, .shift_a = 6, .shift_b = 7};
 
 static long long ring(long long n) { return n & (HEK_EQ_RING - 1); }
 
@@ -106,63 +136,150 @@ static int twin_d(const struct hek_twin *t, long long n) {
 
 /* tail */
 
-/* One slot of the tail, fed by the symbol that has just left the span. The
-   fixed form floors the shift like the hardware would, with the state kept
-   in Q.8 units plus its own fraction bits. */
-static double tail_step(const struct hek_model *m, int p) {
-  int x;
-  if (tail.mode == HEK_TWIN_TAIL_OFF) return 0.0;
-  x = hek_m_x(m, m->slot - 1 - m->latency - HEK_SPAN);
-  if (tail.mode == HEK_TWIN_TAIL_FIXED) {
-    long long state = tail.state_fixed[p];
-    state = state - hek_asr(state, tail.shift) + x * (tail.gain_q8[p] << tail.fraction);
-    tail.state_fixed[p] = state;
-    return (double)hek_asr(state, tail.fraction) / 256.0;
-  }
-  tail.state[p] = tail.state[p] - ldexp(tail.state[p], -tail.shift) + x * tail.gain[p];
-  return tail.state[p];
+static int64_t tail_decay(int64_t value) {
+  return value - hek_asr(value, tail.shift_a) - (tail.shift_b > 0 ? hek_asr(value, tail.shift_b) : 0);
 }
 
-/* Gain from the last four taps of a phase (oldest last), in Q.8 units. The
-   taps must share a sign, fall monotonically, stay between 1/4 and 32 LSB,
-   and drop over the three symbols by 2 to 16 times the last tap's own
-   step m3 >> K. Anything else, a reflection in the last taps above all,
-   gives no tail. */
-static double tail_gain_rule(const double tap[4], int shift, int fixed) {
-  double magnitude[4];
-  double step;
-  double drop;
-  int sign = tap[3] > 0.0 ? 1 : -1;
-  int i;
-  for (i = 0; i < 4; i++) {
-    if ((tap[i] > 0.0 ? 1 : -1) != sign || tap[i] == 0.0) return 0.0;
-    magnitude[i] = fabs(tap[i]);
-    if (i > 0 && magnitude[i] > magnitude[i - 1]) return 0.0;
-  }
-  if (magnitude[0] >= HEK_TWIN_TAIL_CEILING || magnitude[3] < HEK_TWIN_TAIL_FLOOR) return 0.0;
-  step = fixed ? floor(ldexp(magnitude[3], -shift)) : ldexp(magnitude[3], -shift);
-  drop = magnitude[0] - magnitude[3];
-  if (drop < 2.0 * step || drop > 16.0 * step) return 0.0;
-  return sign * (magnitude[3] - step);
-}
-
-static void tail_load(const struct hek_twin *t, const struct hek_model *m) {
+static void tail_clear(void) {
   int p;
+  tail.loaded = 0;
+  tail.u = tail.u_previous = 0.0;
+  tail.u_fixed = tail.u_fixed_previous = 0;
   for (p = 0; p < 2; p++) {
-    double tap[4];
-    int i;
+    tail.p_sum[p] = 0.0;
+    tail.gain[p] = 0.0;
+    tail.gain_load[p] = 0.0;
     tail.state[p] = 0.0;
+    tail.p_fixed[p] = 0;
+    tail.kc[p] = 0;
+    tail.gain_fixed[p] = 0;
     tail.state_fixed[p] = 0;
-    for (i = 0; i < 4; i++) {
-      int k = HEK_TAPS - 8 + 2 * i + p;
-      tap[i] = tail.mode == HEK_TWIN_TAIL_FIXED ? (double)hek_asr(m->word[k], 8) : 256.0 * t->word[k];
-    }
-    tail.gain[p] = tail_gain_rule(tap, tail.shift, tail.mode == HEK_TWIN_TAIL_FIXED) / 256.0;
-    if (tail.override[p]) tail.gain[p] = tail.override_gain[p];
-    if (tail.mode == HEK_TWIN_TAIL_OFF) tail.gain[p] = 0.0;
-    tail.gain_q8[p] = llround(256.0 * tail.gain[p]);
   }
-  tail.precharge = tail.early;
+}
+
+static int64_t tail_v(void) { return hek_sat(hek_asr(tail.u_fixed + (1 << 9), 10), TAIL_V_BITS); }
+
+/* u after the last TAIL_WARM_STEPS symbols of the period that starts at
+   x[0], run from 0: x[32767 - i] is the symbol i places before x[0]. */
+static void tail_warm(uint32_t seed) {
+  static int before[TAIL_WARM_STEPS];
+  uint32_t s = seed & 0x7FFFu;
+  int i;
+  for (i = 0; i < HEK_PERIOD; i++) {
+    uint32_t f = (((s >> 14) ^ (s >> 13)) & 1u) | (s == 0 ? 1u : 0u);
+    s = ((s << 1) | f) & 0x7FFFu;
+    if (i >= HEK_PERIOD - TAIL_WARM_STEPS) before[i - (HEK_PERIOD - TAIL_WARM_STEPS)] = f ? 1 : -1;
+  }
+  tail.u = 0.0;
+  tail.u_fixed = 0;
+  for (i = 0; i < TAIL_WARM_STEPS; i++) {
+    tail.u = tail.ratio * tail.u + before[i];
+    tail.u_fixed = hek_sat(tail_decay(tail.u_fixed) + before[i] * ((int64_t)1 << 16), TAIL_U_BITS);
+  }
+}
+
+/* Slot start of slot s: u and t advance to their values for pair s. */
+static void tail_advance(const struct hek_model *m) {
+  long long a = m->attempt;
+  int latency = m->latency;
+  int x;
+  int p;
+  if (tail.mode == HEK_TWIN_TAIL_OFF || !m->attempt_active || a < 0) return;
+  if (a == 0) tail_clear();
+  if (a < latency + tail.lag) return;
+  if (a == latency + tail.lag) {
+    if (tail.warm) tail_warm(m->pn_attempt_seed);
+    return;
+  }
+  x = hek_m_x(m, m->slot - 1 - latency - tail.lag);
+  tail.u_previous = tail.u;
+  tail.u = tail.ratio * tail.u + x;
+  tail.u_fixed_previous = tail.u_fixed;
+  tail.u_fixed = hek_sat(tail_decay(tail.u_fixed) + x * ((int64_t)1 << 16), TAIL_U_BITS);
+  if (a == latency + TAIL_LOAD_SLOT) {
+    for (p = 0; p < 2; p++) {
+      tail.state[p] = tail.gain[p] * tail.u;
+      tail.state_fixed[p] = hek_sat(hek_asr(tail.gain_fixed[p] * tail_v(), 6), TAIL_T_BITS);
+    }
+    tail.loaded = 1;
+  } else if (tail.loaded) {
+    for (p = 0; p < 2; p++) {
+      tail.state[p] = tail.ratio * tail.state[p] + x * tail.gain[p];
+      tail.state_fixed[p] = hek_sat(tail_decay(tail.state_fixed[p]) + x * tail.gain_fixed[p], TAIL_T_BITS);
+    }
+  }
+}
+
+static double tail_estimate(int p) {
+  if (tail.mode == HEK_TWIN_TAIL_FLOAT) return tail.state[p];
+  if (tail.mode == HEK_TWIN_TAIL_FIXED) return (double)hek_asr(tail.state_fixed[p], 8) / 256.0;
+  return 0.0;
+}
+
+/* correlation of one raw sample of a window pair */
+static void tail_correlate(const struct hek_model *m, int p, int y) {
+  long long a = m->attempt;
+  int latency = m->latency;
+  int first = a == latency + HEK_CORR_FIRST;
+  if (tail.mode == HEK_TWIN_TAIL_OFF || !m->attempt_active) return;
+  if (a < latency + HEK_CORR_FIRST || a > latency + HEK_LEAD_IN + HEK_PERIOD) return;
+  tail.p_sum[p] = (first ? 0.0 : tail.p_sum[p]) + y * tail.u;
+  tail.p_fixed[p] = hek_sat((first ? 0 : tail.p_fixed[p]) + y * tail_v(), TAIL_P_BITS);
+}
+
+/* Gains at the load pass, from the raw period sums (word = R, sum_y = S)
+   before the load scales them: k = (1 - r^2) (P + C / a) / 32768. */
+static void tail_gains(const struct hek_twin *t) {
+  int p;
+  if (tail.mode == HEK_TWIN_TAIL_OFF) return;
+  for (p = 0; p < 2; p++) {
+    int64_t r_sum = 0;
+    int64_t d;
+    int64_t q;
+    int64_t c;
+    int64_t share;
+    double r_float = 0.0;
+    double c_float;
+    int j;
+    for (j = 0; j < HEK_SPAN; j++) {
+      r_sum += hek_asr((int64_t)llround(t->word[2 * j + p]), 8);
+      r_float += t->word[2 * j + p];
+    }
+    d = 32672 * (int64_t)llround(t->sum_y[p]) - 256 * r_sum;
+    q = hek_asr(d * 32865 + ((int64_t)1 << 29), 30);
+    c = (int64_t)llround(t->sum_y[p]) - q;
+    c_float = t->sum_y[p] - (32672.0 * t->sum_y[p] - r_float) / 32671.0;
+    share = 4 * c - 2 * hek_asr(c, tail.shift_a) - (tail.shift_b > 0 ? 2 * hek_asr(c, tail.shift_b) : 0);
+    tail.kc[p] = hek_sat(hek_asr(tail.p_fixed[p] + ((int64_t)1 << 15), 16), TAIL_KC_BITS);
+    tail.gain_fixed[p] = hek_sat(hek_asr(tail.kc[p] * tail.norm, 3) + share, TAIL_K_BITS);
+    tail.gain[p] = (1.0 - tail.ratio * tail.ratio) * (tail.p_sum[p] + c_float / (1.0 - tail.ratio)) / 32768.0;
+    if (tail.override[p]) {
+      tail.gain[p] = tail.override_gain[p];
+      tail.gain_fixed[p] = llround(ldexp(tail.override_gain[p], 16));
+    }
+    tail.gain_load[p] = tail.mode == HEK_TWIN_TAIL_FIXED ? ldexp((double)tail.gain_fixed[p], -16) : tail.gain[p];
+  }
+}
+
+/* Sign-sign LMS of slot s on the residual of pair s - 1, after the estimate
+   of pair s has used t. */
+static void tail_lms(const struct hek_twin *t, const struct hek_model *m) {
+  int allowed;
+  int p;
+  if (tail.mode == HEK_TWIN_TAIL_OFF || !tail.loaded || tail.step <= 0) return;
+  allowed = m->filter_slot && m->lms_res_pair == m->slot - 1 && !(m->ctrl & HEK_CTRL_EC_FREEZE_MASK) &&
+            (hek_m_eq_phase(m->lms_tag) || (tail.lms_load && m->lms_tag == PH_LOAD));
+  if (!allowed) return;
+  for (p = 0; p < 2; p++) {
+    int error_sign = t->lms_res[p] > 0.0 ? 1 : (t->lms_res[p] < 0.0 ? -1 : 0);
+    int sign_float = error_sign * (tail.u_previous > 0.0 ? 1 : (tail.u_previous < 0.0 ? -1 : 0));
+    int sign_fixed = error_sign * hek_sgn(tail.u_fixed_previous);
+    double mu = ldexp(1.0, -tail.step);
+    tail.gain[p] += mu * sign_float;
+    tail.state[p] += mu * sign_float * tail.u;
+    tail.gain_fixed[p] = hek_sat(tail.gain_fixed[p] + sign_fixed * ((int64_t)1 << (16 - tail.step)), TAIL_K_BITS);
+    tail.state_fixed[p] = hek_sat(tail.state_fixed[p] + sign_fixed * hek_asr(tail.u_fixed, tail.step), TAIL_T_BITS);
+  }
 }
 
 /* slot start: estimate, equalizer update for s - 3 */
@@ -171,25 +288,19 @@ static void on_slot_start(struct hek_model *m, void *user) {
   long long s = m->slot;
   long long k = s - 3;
   int p;
+  tail_advance(m);
   if (m->filter_slot) {
     for (p = 0; p < 2; p++) {
       double sum = 0.0;
       int j;
       for (j = 0; j < HEK_SPAN; j++) sum += t->word[2 * j + p] * hek_m_x(m, s - 1 - m->latency - j);
-      t->est[p] = sum + tail_step(m, p);
+      t->est[p] = sum + tail_estimate(p);
     }
-    tail.precharge = 0;
-  } else if (tail.precharge) {
-    t->est[0] = 0.0;
-    t->est[1] = 0.0;
-    tail_step(m, 0);
-    tail_step(m, 1);
   } else {
     t->est[0] = 0.0;
     t->est[1] = 0.0;
-    tail.state[0] = tail.state[1] = 0.0;
-    tail.state_fixed[0] = tail.state_fixed[1] = 0;
   }
+  tail_lms(t, m);
 
   if (t->eq_active && k >= t->eq_first && k <= t->eq_last) {
     double error = t->err_ring[ring(k)];
@@ -260,6 +371,7 @@ static void on_sample(struct hek_model *m, void *user, int p, int y, int tag) {
     }
     t->sum_y[p] = first ? y : t->sum_y[p] + y;
   }
+  tail_correlate(m, p, y);
 
   if (hek_m_eq_phase(tag)) {
     double gain = (8 + (t->agc_code & 7)) * ldexp(1.0, (t->agc_code >> 3) & 7) / 8.0;
@@ -361,6 +473,8 @@ static void on_load_pass(struct hek_model *m, void *user) {
   double c[2];
   int p;
   int k;
+  (void)m;
+  tail_gains(t);
   for (p = 0; p < 2; p++) {
     double r_sum = 0.0;
     int j;
@@ -370,7 +484,6 @@ static void on_load_pass(struct hek_model *m, void *user) {
   }
   for (k = 0; k < HEK_TAPS; k++) t->word[k] = (t->word[k] + c[k & 1]) / 32768.0;
   t->dc = (q[0] + q[1]) / 65536.0;
-  tail_load(t, m);
 }
 
 static void on_converge_start(struct hek_model *m, void *user) {
@@ -401,15 +514,38 @@ static struct hek_twin *the_twin(void) {
   return &twin;
 }
 
-void hek_twin_tail_config(int mode, int shift, int fraction_bits) {
-  if (mode < HEK_TWIN_TAIL_OFF || mode > HEK_TWIN_TAIL_FIXED || shift < 1 || shift > 7 || fraction_bits < 0 ||
-      fraction_bits > 16) {
-    fprintf(stderr, "hek_twin: bad tail setting %d %d %d\n", mode, shift, fraction_bits);
+void hek_twin_tail_config(int mode, int shift_a, int shift_b) {
+  if (mode < HEK_TWIN_TAIL_OFF || mode > HEK_TWIN_TAIL_FIXED || shift_a < 1 || shift_a > 12 || shift_b < 0 ||
+      shift_b > 12) {
+    fprintf(stderr, "hek_twin: bad tail setting %d %d %d\n", mode, shift_a, shift_b);
     abort();
   }
   tail.mode = mode;
-  tail.shift = shift;
-  tail.fraction = fraction_bits;
+  tail.shift_a = shift_a;
+  tail.shift_b = shift_b;
+  tail.ratio = 1.0 - ldexp(1.0, -shift_a) - (shift_b > 0 ? ldexp(1.0, -shift_b) : 0.0);
+  tail.norm = (int)lround(16384.0 * (1.0 - tail.ratio * tail.ratio));
+}
+
+void hek_twin_tail_option(const char *key, double value) {
+  if (strcmp(key, "step") == 0) {
+    tail.step = (int)value;
+  } else if (strcmp(key, "ratio") == 0) {
+    tail.ratio = value;
+  } else if (strcmp(key, "lag") == 0) {
+    tail.lag = (int)value;
+  } else if (strcmp(key, "warm") == 0) {
+    tail.warm = (int)value;
+  } else if (strcmp(key, "lms_load") == 0) {
+    tail.lms_load = (int)value;
+  } else {
+    fprintf(stderr, "hek_twin: unknown tail option %s\n", key);
+    abort();
+  }
+  if (tail.step < 0 || tail.step > 16 || tail.lag < 90 || tail.lag > 100) {
+    fprintf(stderr, "hek_twin: tail option %s out of range\n", key);
+    abort();
+  }
 }
 
 void hek_twin_main_rule(int rule) {
@@ -442,15 +578,27 @@ int hek_twin_main_tap(void) { return the_twin()->main_tap; }
 
 double hek_twin_mse(void) { return the_twin()->mse; }
 
-void hek_twin_tail_early(int on) { tail.early = on != 0; }
-
 void hek_twin_tail_override(int p, double gain) {
   if (p < 0 || p > 1) return;
   tail.override[p] = 1;
   tail.override_gain[p] = gain;
 }
 
-double hek_twin_tail_gain(int p) { return p >= 0 && p < 2 ? tail.gain[p] : 0.0; }
+double hek_twin_tail_gain(int p) {
+  if (p < 0 || p > 1) return 0.0;
+  return tail.mode == HEK_TWIN_TAIL_FIXED ? ldexp((double)tail.gain_fixed[p], -16) : tail.gain[p];
+}
+
+long long hek_twin_tail_value(const char *key, int p) {
+  if (p < 0 || p > 1) return 0;
+  if (strcmp(key, "p") == 0) return tail.p_fixed[p];
+  if (strcmp(key, "kc") == 0) return tail.kc[p];
+  if (strcmp(key, "k") == 0) return tail.gain_fixed[p];
+  if (strcmp(key, "k_load_q16") == 0) return llround(ldexp(tail.gain_load[p], 16));
+  if (strcmp(key, "norm") == 0) return tail.norm;
+  if (strcmp(key, "u") == 0) return tail.u_fixed;
+  return 0;
+}
 
 void hek_twin_reset(void) {
   struct hek_twin *t = &twin;

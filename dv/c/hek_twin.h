@@ -50,20 +50,24 @@ long long hek_twin_eq_hold(void);
 int hek_twin_main_tap(void);
 double hek_twin_mse(void);
 
-/* Echo tail beyond the span, off unless configured. Each phase p adds a state
- * t_p = t_p - t_p * 2^-shift + g_p * x (x the TX symbol that has just left
- * the span) to its estimate in filter slots, with g_p taken from the last
- * four loaded taps of the phase at the load pass (0 unless they share a sign
- * and decay at about the rate 2^-shift). HEK_TWIN_TAIL_FIXED derives g_p from
- * the model's Q11.8 words and keeps t_p in Q.8 with fraction_bits more.
- * hek_twin_tail_override fixes g_p (LSB) for later loads instead, and
- * hek_twin_tail_early(1) runs the tail from the slot after the load pass
- * rather than from the first filter slot, adding it only in filter slots. */
+/* Echo tail beyond the span, off unless configured. A unit state u with the
+ * pole r = 1 - 2^-shift_a - 2^-shift_b (shift_b 0 for none) runs from the
+ * first PROBE slot on the symbol that leaves the span; k_p is the
+ * least-squares gain of the period's samples on u, with the offset's share
+ * removed, and t_p = k_p * u joins the estimate of phase p in filter slots.
+ * HEK_TWIN_TAIL_FIXED follows the specification's widths and rounding,
+ * HEK_TWIN_TAIL_FLOAT uses exact products. Options: "step" (sign-sign LMS
+ * step 2^-step LSB on k_p, 0 none), "ratio" (a float pole other than the
+ * shifts), "lag" (first lag of the tail, 96), "warm" (0 starts u cold at
+ * the window) and "lms_load" (1 adapts during the residual check too). hek_twin_tail_override fixes k_p (LSB) at later loads. */
 enum { HEK_TWIN_TAIL_OFF = 0, HEK_TWIN_TAIL_FLOAT = 1, HEK_TWIN_TAIL_FIXED = 2 };
-void hek_twin_tail_config(int mode, int shift, int fraction_bits);
+void hek_twin_tail_config(int mode, int shift_a, int shift_b);
+void hek_twin_tail_option(const char *key, double value);
 void hek_twin_tail_override(int p, double gain);
-void hek_twin_tail_early(int on);
 double hek_twin_tail_gain(int p);
+/* fixed-form values: "p", "kc", "k", "norm", "u", and "k_load_q16" (k_p as
+   loaded, either form) */
+long long hek_twin_tail_value(const char *key, int p);
 
 /* accessors */
 int hek_twin_phase(void);

@@ -1,4 +1,4 @@
-/* Echo tail beyond the span: ERLE of the model and of the twin with and without the tail. */
+/* Echo tail beyond the span: initial and converged ERLE with and without the tail, and the one-pole bound. */
 #include <math.h>
 #include <stdint.h>
 #include <stdio.h>
@@ -28,21 +28,42 @@
    HOLD times out. */
 #define HOLD_RESID ((STUDY_RESID & ~HEK_RESID_THR_MASK) | (HEK_RESID_RESET & HEK_RESID_THR_MASK))
 
-/* two loud blocks end HOLD, as in the single-instance testbench */
+/* Two loud blocks end HOLD, as in the single-instance testbench. With the far
+   end silent the noise is raised for HOLD alone, where the DC loop and every
+   LMS hold, so that an open line with no far end can leave it. */
+#define HOLD_NOISE_DB -20.0
 #define STUDY_PEER 0x00024002u
 
-enum design { DESIGN_OFF, DESIGN_FLOAT, DESIGN_FIXED, DESIGN_CEILING };
+/* Designs: no tail, the specified tail in fixed point, its float form, the
+   float form with the table's least-squares gain in place of the correlated
+   one, and the one-pole bound of the table alone (no simulation). --step 0
+   runs without the tail's LMS. */
+enum design { DESIGN_OFF, DESIGN_FIXED, DESIGN_FLOAT, DESIGN_TABLE, DESIGN_BOUND };
 
-static const char *const design_names[] = {"off", "float", "fixed", "ceiling"};
+static const char *const design_names[] = {"off", "fixed", "float", "table", "bound"};
+
+/* poles of the bound's search: r = 0.9 to 0.999 in steps of 0.0005 */
+#define BOUND_FIRST 0.9
+#define BOUND_STEP 0.0005
+#define BOUND_COUNT 199
 
 static struct {
   const char *cable;
   char cable_path[512];
   int seed;
   enum design design;
-  int shift;
-  int fraction;
-  int early;
+  int shift_a;
+  int shift_b;
+  double ratio;
+  int step;
+  int lag;
+  int warm;
+  int lms_load;
+  double offset;
+  double gain[2];
+  int gain_set;
+  int pn_seed;
+  int far_on;
   long long symbols;
   long long window;
   double noise_db;
@@ -73,15 +94,16 @@ static struct {
   double model_db[2];
   double twin_db[2];
 
-  /* residual check blocks, model and twin, in LSB^2 */
-  double block_sum[2][CHECK_BLOCKS];
-  double block_worst[2];
+  /* the twin's residual check blocks, in LSB^2 */
+  double block_sum[CHECK_BLOCKS];
+  double block_worst;
 } sim;
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: tail_study --cable NAME|PATH [--cases DIR] [--seed N] [--design off|float|fixed|ceiling]\n"
-          "  [--shift K] [--fraction F] [--start filter|load] [--symbols N] [--window N] [--noise-db X] [--header 1]\n");
+          "usage: tail_study --cable NAME|PATH [--cases DIR] [--seed N] [--design off|fixed|float|table|bound]\n"
+          "  [--pole A,B] [--ratio R] [--step S] [--lag J] [--warm 0|1] [--lms-load 0|1] [--offset LSB]\n"
+          "  [--far silent|on] [--pn-seed S] [--gain K0,K1] [--symbols N] [--window N] [--noise-db X] [--header 1]\n");
   exit(2);
 }
 
@@ -91,7 +113,12 @@ static void parse_options(int argc, char **argv) {
   opt.cable = "c1000_open";
   opt.seed = 1;
   opt.design = DESIGN_OFF;
-  opt.shift = 4;
+  opt.shift_a = 6;
+  opt.shift_b = 7;
+  opt.step = 14;
+  opt.lag = 96;
+  opt.warm = 1;
+  opt.pn_seed = (int)HEK_PN_SEED_RESET;
   opt.symbols = 50000;
   opt.window = 4096;
   opt.noise_db = -60.0;
@@ -106,23 +133,39 @@ static void parse_options(int argc, char **argv) {
       opt.seed = atoi(value);
     } else if (strcmp(key, "--design") == 0) {
       int d;
-      for (d = 0; d <= DESIGN_CEILING; d++) {
+      for (d = 0; d <= DESIGN_BOUND; d++) {
         if (strcmp(value, design_names[d]) == 0) break;
       }
-      if (d > DESIGN_CEILING) usage();
+      if (d > DESIGN_BOUND) usage();
       opt.design = (enum design)d;
-    } else if (strcmp(key, "--shift") == 0) {
-      opt.shift = atoi(value);
-    } else if (strcmp(key, "--start") == 0) {
-      if (strcmp(value, "load") == 0) {
-        opt.early = 1;
-      } else if (strcmp(value, "filter") == 0) {
-        opt.early = 0;
+    } else if (strcmp(key, "--pole") == 0) {
+      if (sscanf(value, "%d,%d", &opt.shift_a, &opt.shift_b) != 2) usage();
+    } else if (strcmp(key, "--ratio") == 0) {
+      opt.ratio = atof(value);
+    } else if (strcmp(key, "--step") == 0) {
+      opt.step = atoi(value);
+    } else if (strcmp(key, "--lag") == 0) {
+      opt.lag = atoi(value);
+    } else if (strcmp(key, "--warm") == 0) {
+      opt.warm = atoi(value);
+    } else if (strcmp(key, "--lms-load") == 0) {
+      opt.lms_load = atoi(value);
+    } else if (strcmp(key, "--gain") == 0) {
+      if (sscanf(value, "%lf,%lf", &opt.gain[0], &opt.gain[1]) != 2) usage();
+      opt.gain_set = 1;
+    } else if (strcmp(key, "--pn-seed") == 0) {
+      opt.pn_seed = (int)strtol(value, NULL, 0);
+      if (opt.pn_seed < 0 || opt.pn_seed > 0x7FFF) usage();
+    } else if (strcmp(key, "--offset") == 0) {
+      opt.offset = atof(value);
+    } else if (strcmp(key, "--far") == 0) {
+      if (strcmp(value, "on") == 0) {
+        opt.far_on = 1;
+      } else if (strcmp(value, "silent") == 0) {
+        opt.far_on = 0;
       } else {
         usage();
       }
-    } else if (strcmp(key, "--fraction") == 0) {
-      opt.fraction = atoi(value);
     } else if (strcmp(key, "--symbols") == 0) {
       opt.symbols = atoll(value);
     } else if (strcmp(key, "--window") == 0) {
@@ -135,7 +178,10 @@ static void parse_options(int argc, char **argv) {
       usage();
     }
   }
-  if (i != argc || opt.shift < 1 || opt.shift > 7 || opt.symbols <= 0 || opt.window <= 0) usage();
+  if (i != argc || opt.shift_a < 1 || opt.shift_a > 12 || opt.shift_b < 0 || opt.shift_b > 12 || opt.step < 0 ||
+      opt.step > 16 || opt.symbols <= 0 || opt.window <= 0) {
+    usage();
+  }
   if (strchr(opt.cable, '/') != NULL) {
     snprintf(opt.cable_path, sizeof(opt.cable_path), "%s", opt.cable);
   } else {
@@ -152,50 +198,65 @@ static uint64_t next_random(void) {
 
 static int random_pam3(void) { return (int)(((next_random() >> 32) * 3ULL) >> 32) - 1; }
 
-/* The ceiling design takes the least-squares gain of each phase's tail
-   against the channel's own table: lags from 96 on, zero past the table. */
-static int ceiling_gains(double gain[2]) {
+/* The echo of the table on the tap grid (tap k at step 32k), zero past its end. */
+static double *read_taps(long *count) {
   FILE *file = fopen(opt.cable_path, "r");
   char line[256];
   double *echo;
+  double *taps;
   long length = -1;
-  long count = 0;
+  long read = 0;
+  long k;
   int in_echo = 0;
-  double ratio = 1.0 - ldexp(1.0, -opt.shift);
-  int p;
-  if (file == NULL) return -1;
+  if (file == NULL) return NULL;
   while (fgets(line, sizeof(line), file) != NULL) {
     if (sscanf(line, "echo_length %ld", &length) == 1) break;
   }
   if (length <= 0) {
     fclose(file);
-    return -1;
+    return NULL;
   }
   echo = calloc((size_t)length, sizeof(double));
-  while (echo != NULL && count < length && fgets(line, sizeof(line), file) != NULL) {
+  while (echo != NULL && read < length && fgets(line, sizeof(line), file) != NULL) {
     if (!in_echo) {
       in_echo = strncmp(line, "echo", 4) == 0 && line[4] != '_';
       continue;
     }
-    echo[count++] = strtod(line, NULL);
+    echo[read++] = strtod(line, NULL);
   }
   fclose(file);
-  if (echo == NULL || count < length) {
+  if (echo == NULL || read < length) {
     free(echo);
-    return -1;
+    return NULL;
   }
+  *count = (length + TABLE_STEPS_PER_SYMBOL / 2 - 1) / (TABLE_STEPS_PER_SYMBOL / 2);
+  taps = calloc((size_t)*count, sizeof(double));
+  for (k = 0; taps != NULL && k < *count; k++) taps[k] = echo[(TABLE_STEPS_PER_SYMBOL / 2) * k];
+  free(echo);
+  return taps;
+}
+
+/* Least-squares fit of g_p * r^i to the taps at lags SPAN + i of phase p,
+   the span itself taken as exact: the gains and the ERLE it leaves. */
+static double fit_tail(const double *taps, long count, double ratio, double gain[2]) {
+  double echo = 0.0;
+  double left = 0.0;
+  int p;
+  long k;
+  for (k = 0; k < count; k++) echo += taps[k] * taps[k];
   for (p = 0; p < 2; p++) {
     double cross = 0.0;
     double weight = 1.0;
-    long j;
-    for (j = SPAN; TABLE_STEPS_PER_SYMBOL * j + 32 * p < length; j++) {
-      cross += echo[TABLE_STEPS_PER_SYMBOL * j + 32 * p] * weight;
+    double tail = 0.0;
+    for (k = 2 * SPAN + p; k < count; k += 2) {
+      cross += taps[k] * weight;
+      tail += taps[k] * taps[k];
       weight *= ratio;
     }
     gain[p] = cross * (1.0 - ratio * ratio);
+    left += tail - cross * gain[p];
   }
-  free(echo);
-  return 0;
+  return left > 0.0 ? 10.0 * log10(echo / left) : 300.0;
 }
 
 static void window_start(int w) {
@@ -220,13 +281,13 @@ static int check_block(long long n) {
   return (int)((n - first) / BLOCK_PAIRS);
 }
 
-static void block_add(int who, long long n, double residual) {
+static void block_add(long long n, double residual) {
   int block = check_block(n);
   double e = floor(residual);
   if (block < 0) return;
   if (e > 2047.0) e = 2047.0;
   if (e < -2048.0) e = -2048.0;
-  sim.block_sum[who][block] += e * e;
+  sim.block_sum[block] += e * e;
 }
 
 static void on_slot(long long slot, int phase) {
@@ -248,9 +309,17 @@ static void on_slot(long long slot, int phase) {
   if (phase == HEK_PHASE_HOLD && sim.hold_slot < 0) {
     sim.hold_slot = slot;
     sim.resid_due = 1;
-    hek_chan_config("far_start", (double)sim.cycle / 10.0);
+    if (opt.far_on) {
+      hek_chan_config("far_start", (double)sim.cycle / 10.0);
+    } else {
+      hek_chan_config("noise_db", HOLD_NOISE_DB);
+    }
   }
-  if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) sim.converge_slot = slot;
+  /* with the far end silent, HOLD ends on loud noise instead */
+  if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) {
+    sim.converge_slot = slot;
+    if (!opt.far_on) hek_chan_config("noise_db", opt.noise_db);
+  }
   if (sim.converge_slot >= 0 && slot == sim.converge_slot + opt.symbols) window_start(1);
   if (sim.window_open[1] && slot == sim.converge_slot + opt.symbols + opt.window) window_end(1);
   sim.last_slot = slot;
@@ -271,7 +340,7 @@ static void run_cycle(void) {
   if (sim.adc_strobe) {
     hek_model_truth(sim.echo);
     hek_twin_truth(sim.echo);
-    block_add(1, hek_twin_slot(), hek_twin_residual());
+    block_add(hek_twin_slot(), hek_twin_residual());
   }
 
   while (hek_model_pop(HEK_S_DAC, &index, &a, &b, &c)) {
@@ -283,7 +352,6 @@ static void run_cycle(void) {
     pi_step = 1;
     pi_dir = (int)a;
   }
-  while (hek_model_pop(HEK_S_RESID, &index, &a, &b, &c)) block_add(0, index, ldexp((double)b, -8));
   while (hek_model_pop(HEK_S_PHASE, &index, &a, &b, &c)) on_slot(index, (int)a);
 
   hek_chan_cycle(dac_strobe, dac_symbol, pi_step, pi_dir, &sim.adc_strobe, &sim.adc_data);
@@ -298,13 +366,58 @@ static void write_both(unsigned addr, unsigned data) {
 }
 
 static void print_header(void) {
-  printf("%-11s %4s %-8s %2s %2s %-6s %9s %9s %8s %8s %8s %8s %9s %9s\n", "cable", "seed", "design", "K", "F", "start",
-         "g0", "g1", "init_m", "init_t", "check_m", "check_t", "lms_m", "lms_t");
+  printf("%-11s %4s %-6s %-6s %-7s %4s %8s %8s %7s %7s %8s %8s %8s\n", "cable", "seed", "pn", "design", "pole", "step",
+         "k0", "k1", "init", "lms", "check", "init_ref", "lms_ref");
+}
+
+static void pole_text(char *text, size_t size) {
+  if (opt.ratio > 0.0) {
+    snprintf(text, size, "%.4f", opt.ratio);
+  } else {
+    snprintf(text, size, "%d,%d", opt.shift_a, opt.shift_b);
+  }
+}
+
+/* the bound's row: best pole of the search, no simulation */
+static int bound_row(void) {
+  long count = 0;
+  double *taps = read_taps(&count);
+  double gain[2];
+  double best_db = -1.0;
+  double best_ratio = 0.0;
+  double best_gain[2] = {0.0, 0.0};
+  char text[16];
+  int i;
+  if (taps == NULL) {
+    fprintf(stderr, "tail_study: cannot read the echo of %s\n", opt.cable_path);
+    return 1;
+  }
+  for (i = 0; i < BOUND_COUNT; i++) {
+    double ratio = BOUND_FIRST + BOUND_STEP * i;
+    double db = fit_tail(taps, count, ratio, gain);
+    if (db > best_db) {
+      best_db = db;
+      best_ratio = ratio;
+      best_gain[0] = gain[0];
+      best_gain[1] = gain[1];
+    }
+  }
+  free(taps);
+  if (best_db >= 300.0) {
+    printf("%-11s %4d %-6s %-6s %-7s %4s %+8.4f %+8.4f %7s %7s %8s %8s %8s\n", opt.cable, opt.seed, "-", "bound", "-",
+           "-", 0.0, 0.0, "inf", "inf", "-", "-", "-");
+    return 0;
+  }
+  snprintf(text, sizeof(text), "%.4f", best_ratio);
+  printf("%-11s %4d %-6s %-6s %-7s %4s %+8.4f %+8.4f %7.2f %7.2f %8s %8s %8s\n", opt.cable, opt.seed, "-", "bound", text, "-",
+         best_gain[0], best_gain[1], best_db, best_db, "-", "-", "-");
+  return 0;
 }
 
 int main(int argc, char **argv) {
   int design_mode = HEK_TWIN_TAIL_OFF;
-  double gain[2] = {0.0, 0.0};
+  double ratio;
+  char text[16];
   int block;
   int i;
   parse_options(argc, argv);
@@ -312,11 +425,13 @@ int main(int argc, char **argv) {
     print_header();
     return 0;
   }
+  if (opt.design == DESIGN_BOUND) return bound_row();
   if (hek_chan_init(opt.cable_path, opt.seed) != 0) {
     fprintf(stderr, "tail_study: cannot load %s\n", opt.cable_path);
     return 1;
   }
   hek_chan_config("noise_db", opt.noise_db);
+  if (opt.offset != 0.0) hek_chan_config("adc_offset", opt.offset);
 
   memset(&sim, 0, sizeof(sim));
   sim.rng = 0x9E3779B97F4A7C15ULL ^ (uint64_t)(uint32_t)opt.seed * 0x100000001B3ULL;
@@ -330,29 +445,46 @@ int main(int argc, char **argv) {
 
   hek_model_reset();
   hek_twin_reset();
-  if (opt.design == DESIGN_FLOAT || opt.design == DESIGN_CEILING) design_mode = HEK_TWIN_TAIL_FLOAT;
+  if (opt.design == DESIGN_FLOAT || opt.design == DESIGN_TABLE) design_mode = HEK_TWIN_TAIL_FLOAT;
   if (opt.design == DESIGN_FIXED) design_mode = HEK_TWIN_TAIL_FIXED;
-  hek_twin_tail_config(design_mode, opt.shift, opt.fraction);
-  hek_twin_tail_early(opt.early);
-  if (opt.design == DESIGN_CEILING) {
-    if (ceiling_gains(gain) != 0) {
+  hek_twin_tail_config(design_mode, opt.shift_a, opt.shift_b);
+  if (opt.ratio > 0.0) hek_twin_tail_option("ratio", opt.ratio);
+  hek_twin_tail_option("step", opt.step);
+  hek_twin_tail_option("lag", opt.lag);
+  hek_twin_tail_option("warm", opt.warm);
+  hek_twin_tail_option("lms_load", opt.lms_load);
+  ratio = opt.ratio > 0.0 ? opt.ratio
+                          : 1.0 - ldexp(1.0, -opt.shift_a) - (opt.shift_b > 0 ? ldexp(1.0, -opt.shift_b) : 0.0);
+  if (opt.design == DESIGN_TABLE) {
+    long count = 0;
+    double *taps = read_taps(&count);
+    double gain[2];
+    if (taps == NULL) {
       fprintf(stderr, "tail_study: cannot read the echo of %s\n", opt.cable_path);
       return 1;
     }
+    fit_tail(taps, count, ratio, gain);
+    free(taps);
     hek_twin_tail_override(0, gain[0]);
     hek_twin_tail_override(1, gain[1]);
+  }
+  if (opt.gain_set) {
+    hek_twin_tail_override(0, opt.gain[0]);
+    hek_twin_tail_override(1, opt.gain[1]);
   }
   hek_model_stream_enable(HEK_S_EQIN, 0);
   hek_model_stream_enable(HEK_S_FFE, 0);
   hek_model_stream_enable(HEK_S_SLICER, 0);
   hek_model_stream_enable(HEK_S_DECISION, 0);
   hek_model_stream_enable(HEK_S_EVENT, 0);
+  hek_model_stream_enable(HEK_S_RESID, 0);
 
   for (i = 0; i < 16; i++) run_cycle();
   write_both(HEK_RESID, STUDY_RESID);
   write_both(HEK_CONVERGE, STUDY_CONVERGE);
   write_both(HEK_PEER, STUDY_PEER);
   write_both(HEK_CTRL, sim.ctrl);
+  write_both(HEK_PN_SEED, (unsigned)opt.pn_seed);
   write_both(HEK_TRAIN, HEK_SET(HEK_TRAIN_START, 1) | HEK_SET(HEK_TRAIN_RETRIES, 0));
 
   while (!sim.window_done[1] && sim.cycle < 10LL * RUN_LIMIT) {
@@ -372,24 +504,22 @@ int main(int argc, char **argv) {
     }
   }
 
-  for (i = 0; i < 2; i++) {
-    sim.block_worst[i] = 0.0;
-    for (block = 0; block < CHECK_BLOCKS; block++) {
-      double energy = sim.block_sum[i][block] / (2.0 * BLOCK_PAIRS);
-      if (energy > sim.block_worst[i]) sim.block_worst[i] = energy;
-    }
+  sim.block_worst = 0.0;
+  for (block = 0; block < CHECK_BLOCKS; block++) {
+    double energy = sim.block_sum[block] / (2.0 * BLOCK_PAIRS);
+    if (energy > sim.block_worst) sim.block_worst = energy;
   }
-  printf("%-11s %4d %-8s %2d %2d %-6s %+9.4f %+9.4f %8.2f %8.2f %8.1f %8.1f", opt.cable, opt.seed,
-         design_names[opt.design], opt.shift, opt.fraction, opt.early ? "load" : "filter", hek_twin_tail_gain(0), hek_twin_tail_gain(1),
-         sim.window_done[0] ? sim.model_db[0] : -999.0, sim.window_done[0] ? sim.twin_db[0] : -999.0,
-         sim.block_worst[0], sim.block_worst[1]);
-  if (sim.window_done[1]) {
-    printf(" %9.2f %9.2f\n", sim.model_db[1], sim.twin_db[1]);
-  } else {
-    printf(" %9s %9s\n", "none", "none");
+  pole_text(text, sizeof(text));
+  printf("%-11s %4d 0x%04X %-6s %-7s %4d %+8.4f %+8.4f %7.2f", opt.cable, opt.seed, opt.pn_seed, design_names[opt.design],
+         opt.design == DESIGN_OFF ? "-" : text, opt.step, ldexp((double)hek_twin_tail_value("k_load_q16", 0), -16),
+         ldexp((double)hek_twin_tail_value("k_load_q16", 1), -16),
+         sim.window_done[0] ? sim.twin_db[0] : -999.0);
+  if (!sim.window_done[1]) {
+    printf(" %7s %8.1f %8.2f %8s\n", "none", sim.block_worst, sim.window_done[0] ? sim.model_db[0] : -999.0, "none");
     fprintf(stderr, "tail_study: %s seed %d %s left before the LMS window (phase %d cause %d)\n", opt.cable,
             opt.seed, design_names[opt.design], hek_model_phase(), hek_model_cause());
     return 1;
   }
+  printf(" %7.2f %8.1f %8.2f %8.2f\n", sim.twin_db[1], sim.block_worst, sim.model_db[0], sim.model_db[1]);
   return 0;
 }
