@@ -19,15 +19,15 @@ and reports them without failing.
      - reason
    * - ``probe_init`` on c1000_open (45 dB initial and 55 dB converged ERLE)
      - The open 1,000 m line discharges slowly, so about -30 dB of the echo energy
-       falls after the 96-symbol span. The initial ERLE is 23.3 dB, the residual
-       check fails on every attempt and CONVERGE is never reached. The TDR result is
-       right (lag 159, +32 LSB). A one-pole tail beyond the span was studied on the
-       double-precision twin (``make twin-tail``) and not built: the buildable form,
-       with its gain taken from the last four taps of each phase, reached 35.7 dB,
-       and a least-squares gain from the cable table, which no gain rule can beat,
-       39.6 dB. The cable table itself stops at 128 symbols, so part of the open
-       line's echo is missing from it. The channel was not changed to meet the
-       target.
+       falls after the 96-symbol span. Without a tail the initial ERLE is 19.8 dB
+       on the complete cable table, the residual check fails on every attempt and
+       CONVERGE is never reached. The TDR result is right (lag 159, +32 LSB). The
+       one-pole tail of the specification (section Echo tail) is not built yet. In
+       the double-precision twin (``make twin-tail``) it reaches 43.5 dB initial
+       with the reset ``PN_SEED`` and 48.0 dB with ``PN_SEED`` 0x0089, and 47.2 to
+       48.2 dB after 50,000 symbols of LMS with the far end silent. A one-pole fit
+       to the table allows 49.3 dB against a white input. The 55 dB target is
+       stated with the far end transmitting, which an open line has none of.
 
 Features not built yet
 ----------------------
@@ -80,10 +80,17 @@ Weaknesses
 - ``make twin-master`` fails on a row without DATA or with symbol errors, but not
   on a low SNR. Its lowest rows are c1000 at far-end phases 0.375 and 0.875, at
   26.0 dB, and it runs one seed at 0 ppm.
-- In the echo-tail study (``make twin-tail``) HOLD on c1000_open ends on the
-  design's own leftover echo (about 1,930 LSB^2 against a ``RESID_THR`` of 64)
-  rather than on the far end, because the study switches the residual check off
-  to reach HOLD at all on that cable.
+- The echo-tail study (``make twin-tail``) switches the residual check off, and
+  with the far end silent it raises the channel's noise to -20 dB of the echo for
+  HOLD alone, so that a cable without a far end can leave HOLD. The DC loop and
+  every LMS hold in HOLD, so no figure it prints depends on that noise. Its fixed
+  point tail runs on the twin's double-precision echo canceller, and its LMS takes
+  the sign of the twin's residual.
+- With the reset ``PN_SEED`` the tail costs up to 2.4 dB of the twin's initial
+  ERLE on the cables without a tail beyond the span (short at 77.6 against 80.0
+  dB), about -81 dB of the echo, because the first filter pairs see the
+  unbalanced start of the sequence. The reference model's own initial figures on
+  those cables are 70 to 77 dB (``make twin-tail``, column init_ref).
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
   the target, and on short 56.6 to 56.9 dB.
 - The reference model predicts readback completion, TDR completion and a few
