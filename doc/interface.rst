@@ -567,8 +567,9 @@ LMS of the tail
 ^^^^^^^^^^^^^^^
 
 Slot s updates the tail when it runs LMS, pair s - 1 is a CONVERGE or DATA pair,
-``EC_FREEZE`` is clear and ``TAIL_EN`` is set. So HOLD pairs, LOAD pairs and the
-first CONVERGE slot after HOLD update nothing. With
+``EC_FREEZE`` is clear as the slot's first update cycle sees it, and ``TAIL_EN``
+is set. So HOLD pairs, LOAD pairs and the first CONVERGE slot after HOLD update
+nothing. With
 sigma_p = sgn(res[s-1][p]) * sgn(u[s-1]) and sgn(0) = 0,
 
     k_p = sat24(k_p + sigma_p * 2^(16 - TAIL_STEP))
@@ -579,9 +580,9 @@ then keeps following k_p * u without a product, within the rounding of the
 shifts. ``TAIL_STEP`` is read per update.
 
 The loaded gain is already the least-squares one, so the tail's LMS is there to
-follow drift. At the reset step k_p can move by 458 LSB per second, and the
-converged ERLE moved by less than 0.1 dB for any step from 10 to 16 on every
-cable (``make twin-tail``).
+follow drift. At the reset step k_p can move by 458 LSB per second. On the
+cables without a tail beyond the span the converged ERLE with the tail stays
+within 0.02 dB of the figure without it (``make twin-tail``).
 
 Cut slots and failed attempts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
