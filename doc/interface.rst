@@ -608,22 +608,22 @@ The period's own tail enters the DC estimate as H_tail / 32671 per phase (H_tail
 being the sum of that phase's echo beyond the span), and the taps carry the
 opposite. The tail's own share of the PN's mean biases k_p by about
 -(2 - a) / (32767 * a) of itself (0.26% at the reset pole). Neither is corrected.
-On the open 1,000 m cable they come to less than -80 dB of the echo. Noise in
-the period and the step of K_p leave k_p a few thousandths of an LSB off zero on
-a cable without a tail beyond the span. Over the first 256 filter pairs that adds
-at most -81 dB of the echo with the reset ``PN_SEED``, and -90 dB with ``PN_SEED``
-0x0089, in the double-precision twin (``make twin-tail``).
+Worked out from the open 1,000 m cable's table for a white input, each comes to
+about -81 dB of the echo. Noise in the period and the step of K_p leave k_p a few
+thousandths of an LSB off zero on a cable without a tail beyond the span. Over
+the first 256 filter pairs that adds at most -79 dB of the echo with the reset
+``PN_SEED``, and -93 dB with ``PN_SEED`` 0x0089, in the double-precision twin
+(``make twin-tail``).
 
 Choice of the tail
 ^^^^^^^^^^^^^^^^^^
 
 We chose one pole because it needs two shifts per state and no multiplier after
-the load, and because a second pole buys little. A least-squares fit of one
-exponential per phase to the open 1,000 m cable's table leaves 49.3 dB against a
-white input at r = 0.977, and two poles reach only 49.8 dB, because the tail
-holds the dispersion of the far-end reflection and a second, opposite reflection
-one round trip later. The reset pole 5 (r = 0.9766) is the table's entry nearest
-that optimum, and it beat its neighbours 4 and 6 by 1.4 to 7 dB in the twin.
+the load. A least-squares fit of one exponential per phase to the open 1,000 m
+cable's table already leaves 49.3 dB against a white input, at r = 0.977, and
+more poles buy little, because the tail holds the dispersion of the far-end
+reflection and a second, opposite reflection one round trip later. The reset
+pole 5 (r = 0.9766) is the table's entry nearest that optimum.
 
 The initial ERLE depends on which part of the PN sequence falls into the first
 256 filter pairs, because a one-pole tail misses mostly at low frequencies. With

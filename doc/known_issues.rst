@@ -88,7 +88,7 @@ Weaknesses
   the sign of the twin's residual.
 - With the reset ``PN_SEED`` the tail costs up to 2.4 dB of the twin's initial
   ERLE on the cables without a tail beyond the span (short at 77.6 against 80.0
-  dB), about -81 dB of the echo, because the first filter pairs see the
+  dB), at most -79 dB of the echo, because the first filter pairs see the
   unbalanced start of the sequence. The reference model's own initial figures on
   those cables are 70 to 77 dB (``make twin-tail``, column init_ref).
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
