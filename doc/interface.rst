@@ -517,8 +517,10 @@ rounded form, Q8.6, is
 
 We start u warm because the window is then cyclic for u, as it is for the taps.
 Started cold, the products of the window's first few hundred pairs with the
-span's own echo bias the gain, by 4% on the open 1,000 m cable with the reset
-``PN_SEED``.
+span's own echo bias the gain. With the reset ``PN_SEED`` that bias is 3.5% of
+k_p on the open 1,000 m cable and 0.06 to 0.13 LSB on the cables without a tail
+beyond the span, where it costs 21 to 37 dB of initial ERLE (``make twin-tail``,
+rows cold).
 
 Gain
 ^^^^
@@ -597,9 +599,9 @@ Registers and readback
 ^^^^^^^^^^^^^^^^^^^^^^
 
 ``HEK_TAIL`` holds ``POLE``, ``TAIL_EN`` and ``TAIL_STEP`` and reads back as
-written. ``HEK_TAIL_GAIN`` returns k_0 and k_1, each as bits 23 to 8 (Q7.8). k_p changes
-only at slot boundaries, so a read sees the load of slot L + 32867 and the update
-of an LMS slot from the first cycle of the next slot on.
+written. ``HEK_TAIL_GAIN`` returns bits 23 to 8 of k_0 as K0 and of k_1 as K1
+(Q7.8). k_p changes only at slot boundaries, so a read sees the load of slot
+L + 32867 and the update of an LMS slot from the first cycle of the next slot on.
 
 What the gain leaves out
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -634,9 +636,9 @@ initial (47.2 to 47.5 dB after 50,000 symbols of LMS, far end silent). With
 sum within +-8, it reaches 48.0 dB initial and 47.8 to 48.2 dB after LMS. Without
 the tail the same cable reaches 19.8 and 31.8 dB initial with the two seeds.
 
-``make twin-tail`` runs the fixed-point tail of this section, its float twin,
-the block without a tail and the one-pole bound on every cable, with three
-channel seeds and both PN seeds, far end silent. It measures the initial ERLE
+``make twin-tail`` runs the fixed-point tail of this section, the same with u
+started cold, its float twin, the block without a tail and the one-pole bound on
+every cable, with three channel seeds and both PN seeds, far end silent. It measures the initial ERLE
 over the first 256 filter pairs, as ``probe_init`` does, and the converged ERLE
 over 4,096 pairs after 50,000 symbols of CONVERGE.
 

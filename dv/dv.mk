@@ -152,8 +152,9 @@ $(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
 	$(DPI_CC) $(TWIN_CFLAGS) $(TWIN_LIB) $< -lm -o $@
 
 .PHONY: twin-tail twin-master twin-timing
-# Designs: no tail, the specified tail in fixed point, its float twin, and the
-# one-pole least-squares bound from the cable table (best pole, white input).
+# Designs: no tail, the specified tail in fixed point, the same with its unit
+# state started cold at the window, its float twin, and the one-pole
+# least-squares bound from the cable table (best pole, white input).
 # Every cable, channel seed and PN seed, far end silent. A run that does not
 # reach its LMS window, or a row that does not parse, fails the target. The
 # summary holds the tail against the 45 dB target on c1000_open and against
@@ -162,7 +163,7 @@ twin-tail: $(TWIN_DIR)/tail_study
 	@$< --header 1
 	@for cable in $(TWIN_CABLES); do for seed in $(TWIN_SEEDS); do \
 	  echo "--cable $$cable --seed $$seed --design bound"; \
-	  for pn in $(TWIN_PN_SEEDS); do for design in off fixed float; do \
+	  for pn in $(TWIN_PN_SEEDS); do for design in off fixed cold float; do \
 	    echo "--cable $$cable --seed $$seed --pn-seed $$pn --design $$design"; \
 	  done; done; done; done | xargs -P $(JOBS) -L 1 $< > $(TWIN_DIR)/tail.rows; \
 	status=$$?; sort -s -k1,1 -k2,2n -k3,3 -k4,4 $(TWIN_DIR)/tail.rows; \
@@ -171,7 +172,7 @@ twin-tail: $(TWIN_DIR)/tail_study
 	    for (i = 1; i <= nc; i++) for (j = 1; j <= ns; j++) { wanted[cable[i] " " seed[j] " - bound"] = 1; \
 	      for (k = 1; k <= np; k++) { p = "0x" toupper(substr(pn[k], 3)); \
 	        wanted[cable[i] " " seed[j] " " p " off"] = 1; wanted[cable[i] " " seed[j] " " p " fixed"] = 1; \
-	        wanted[cable[i] " " seed[j] " " p " float"] = 1 } } } \
+	        wanted[cable[i] " " seed[j] " " p " cold"] = 1; wanted[cable[i] " " seed[j] " " p " float"] = 1 } } } \
 	  { key = $$1 " " $$2 " " $$3 " " $$4 } \
 	  NF != 13 || !(key in wanted) || (key in seen) || ($$4 != "bound" && ($$9 !~ /^-?[0-9.]+$$/ || $$10 !~ /^-?[0-9.]+$$/)) \
 	    { print "twin-tail: unparsed or unexpected row: " $$0; bad++; next } \

@@ -34,13 +34,14 @@
 #define HOLD_NOISE_DB -20.0
 #define STUDY_PEER 0x00024002u
 
-/* Designs: no tail, the specified tail in fixed point, its float form, the
-   float form with the table's least-squares gain in place of the correlated
-   one, and the one-pole bound of the table alone (no simulation). --step 0
-   runs without the tail's LMS. */
-enum design { DESIGN_OFF, DESIGN_FIXED, DESIGN_FLOAT, DESIGN_TABLE, DESIGN_BOUND };
+/* Designs: no tail, the specified tail in fixed point, the same with u
+   started cold at the window, its float form, the float form with the
+   table's least-squares gain in place of the correlated one, and the
+   one-pole bound of the table alone (no simulation). --step 0 runs without
+   the tail's LMS. */
+enum design { DESIGN_OFF, DESIGN_FIXED, DESIGN_COLD, DESIGN_FLOAT, DESIGN_TABLE, DESIGN_BOUND };
 
-static const char *const design_names[] = {"off", "fixed", "float", "table", "bound"};
+static const char *const design_names[] = {"off", "fixed", "cold", "float", "table", "bound"};
 
 /* poles of the bound's search: r = 0.9 to 0.999 in steps of 0.0005 */
 #define BOUND_FIRST 0.9
@@ -101,7 +102,7 @@ static struct {
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: tail_study --cable NAME|PATH [--cases DIR] [--seed N] [--design off|fixed|float|table|bound]\n"
+          "usage: tail_study --cable NAME|PATH [--cases DIR] [--seed N] [--design off|fixed|cold|float|table|bound]\n"
           "  [--pole A,B] [--ratio R] [--step S] [--lag J] [--warm 0|1] [--lms-load 0|1] [--offset LSB]\n"
           "  [--far silent|on] [--pn-seed S] [--gain K0,K1] [--symbols N] [--window N] [--noise-db X] [--header 1]\n");
   exit(2);
@@ -446,7 +447,8 @@ int main(int argc, char **argv) {
   hek_model_reset();
   hek_twin_reset();
   if (opt.design == DESIGN_FLOAT || opt.design == DESIGN_TABLE) design_mode = HEK_TWIN_TAIL_FLOAT;
-  if (opt.design == DESIGN_FIXED) design_mode = HEK_TWIN_TAIL_FIXED;
+  if (opt.design == DESIGN_FIXED || opt.design == DESIGN_COLD) design_mode = HEK_TWIN_TAIL_FIXED;
+  if (opt.design == DESIGN_COLD) opt.warm = 0;
   hek_twin_tail_config(design_mode, opt.shift_a, opt.shift_b);
   if (opt.ratio > 0.0) hek_twin_tail_option("ratio", opt.ratio);
   hek_twin_tail_option("step", opt.step);
