@@ -65,6 +65,7 @@ static struct {
   int gain_set;
   int pn_seed;
   int far_on;
+  int latency;
   long long symbols;
   long long window;
   double noise_db;
@@ -104,7 +105,8 @@ static void usage(void) {
   fprintf(stderr,
           "usage: tail_study --cable NAME|PATH [--cases DIR] [--seed N] [--design off|fixed|cold|float|table|bound]\n"
           "  [--pole A,B] [--ratio R] [--step S] [--lag J] [--warm 0|1] [--lms-load 0|1] [--offset LSB]\n"
-          "  [--far silent|on] [--pn-seed S] [--gain K0,K1] [--symbols N] [--window N] [--noise-db X] [--header 1]\n");
+          "  [--far silent|on] [--pn-seed S] [--gain K0,K1] [--latency L] [--symbols N] [--window N] [--noise-db X]\n"
+          "  [--header 1]\n");
   exit(2);
 }
 
@@ -119,6 +121,7 @@ static void parse_options(int argc, char **argv) {
   opt.step = 14;
   opt.lag = 96;
   opt.warm = 1;
+  opt.latency = 1;
   opt.pn_seed = (int)HEK_PN_SEED_RESET;
   opt.symbols = 50000;
   opt.window = 4096;
@@ -167,6 +170,9 @@ static void parse_options(int argc, char **argv) {
       } else {
         usage();
       }
+    } else if (strcmp(key, "--latency") == 0) {
+      opt.latency = atoi(value);
+      if (opt.latency < 0 || opt.latency > 7) usage();
     } else if (strcmp(key, "--symbols") == 0) {
       opt.symbols = atoll(value);
     } else if (strcmp(key, "--window") == 0) {
@@ -440,7 +446,8 @@ int main(int argc, char **argv) {
   sim.filter_slot = -1;
   sim.hold_slot = -1;
   sim.converge_slot = -1;
-  sim.ctrl = HEK_CTRL_RESET;
+  sim.ctrl = (HEK_CTRL_RESET & ~HEK_CTRL_CONV_LATENCY_MASK) | HEK_SET(HEK_CTRL_CONV_LATENCY, (unsigned)opt.latency);
+  hek_chan_config("conv_latency", opt.latency);
   sim.latency = (int)HEK_GET(sim.ctrl, HEK_CTRL_CONV_LATENCY);
   sim.pcs_symbol = random_pam3();
 
