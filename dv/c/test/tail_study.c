@@ -43,10 +43,10 @@ enum design { DESIGN_OFF, DESIGN_FIXED, DESIGN_COLD, DESIGN_FLOAT, DESIGN_TABLE,
 
 static const char *const design_names[] = {"off", "fixed", "cold", "float", "table", "bound"};
 
-/* poles of the bound's search: r = 0.9 to 0.999 in steps of 0.0005 */
-#define BOUND_FIRST 0.9
+/* poles of the bound's search: r = 0 to 0.9995 in steps of 0.0005 */
+#define BOUND_FIRST 0.0
 #define BOUND_STEP 0.0005
-#define BOUND_COUNT 199
+#define BOUND_COUNT 2000
 
 static struct {
   const char *cable;
