@@ -504,7 +504,9 @@ once before the lead-in:
 
 These are the last 512 symbols of the period that starts with x[0], so they
 precede x[0] in the cyclic sequence. They follow from ``PN_SEED`` and are sent
-only at the end of CORRELATE, so the block computes them ahead. From the next
+only at the end of CORRELATE, so the block computes them ahead. For the slowest
+poles 512 symbols leave r^512 of the cold start in u (0.05 to 0.37 for poles 12
+to 15). From the next
 slot on, in every slot of the attempt,
 
     u[n] = sat24(decay(u[n - 1]) + x[n - 97 - L] * 2^16)
