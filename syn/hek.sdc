@@ -11,7 +11,14 @@ set output_max 4.0
 set output_min -0.4
 
 create_clock -name clk -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 0.2 [get_clocks clk]
+set_clock_uncertainty -setup 0.2 [get_clocks clk]
+
+# The setup figure covers the skew of a clock tree not yet built and the clock's
+# jitter. Hold is repaired and signed off only after clock tree synthesis, when
+# the skew is timed on the tree itself, and it compares two flops on the same
+# edge, which jitter does not move. We keep 0.05 ns for the spread of the tree's
+# own delays, and the repair adds its hold margin (HOLD_SLACK_MARGIN) on top.
+set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 set_input_delay -clock clk -max $input_max $data_inputs
