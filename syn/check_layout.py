@@ -68,6 +68,14 @@ def main():
     if drc or drc_listed:
         problems.append(f"{max(drc, drc_listed)} router DRC violations")
 
+    # Hold buffers placed by the repair after clock tree synthesis and after
+    # global routing, from the stage metrics
+    inserted = 0
+    for stage, key in (("4_1_cts", "cts"), ("5_1_grt", "globalroute")):
+        stage_path = logs / f"{stage}.json"
+        inserted += int(metric(metrics(stage_path), f"{key}__design__instance__count__hold_buffer",
+                               stage_path))
+
     # Slack per corner, wiring and port budgets
     signoff_path = reports / "6_signoff.rpt"
     signoff = read(signoff_path)
@@ -128,6 +136,25 @@ def main():
     if not ports["input"] or not ports["output"]:
         fail(f"no port budgets in {signoff_path}")
 
+    # Hold buffers left in the final layout, and the register groups they delay
+    hold_lines = section(signoff, "hold buffers", signoff_path)
+    if not hold_lines:
+        fail(f"no hold buffer count in {signoff_path}")
+    match = re.fullmatch(r"count (\d+) area ([0-9.]+)", hold_lines[0])
+    if not match:
+        fail(f"unparsed line in {signoff_path}: {hold_lines[0]}")
+    hold_count, hold_area = int(match.group(1)), float(match.group(2))
+    hold_groups = []
+    for line in hold_lines[1:]:
+        match = re.fullmatch(r"group (.+) buffers (\d+)", line)
+        if not match:
+            fail(f"unparsed line in {signoff_path}: {line}")
+        hold_groups.append((match.group(1), int(match.group(2))))
+    if sum(count for _, count in hold_groups) != hold_count:
+        fail(f"the hold buffer groups in {signoff_path} do not add up to its count")
+    if hold_count > inserted:
+        fail(f"{hold_count} hold buffers in the layout, but the repair placed {inserted}")
+
     def span(values):
         return f"{min(values):.3f} to {max(values):.3f} ns"
 
@@ -146,6 +173,9 @@ def main():
         f"{'router DRC violations':<34}{max(drc, drc_listed):>12}",
         f"{'unrouted nets':<34}{unrouted:>12}",
         f"{'slew, capacitance, fanout faults':<34}{sum(design_rules.values()):>12}",
+        f"{'hold buffers placed by repair':<34}{inserted:>12}",
+        f"{'hold buffers in the layout':<34}{hold_count:>12}",
+        f"{'hold buffer area (um2)':<34}{hold_area:>12.0f}",
         "",
         f"input arrival, early check: {span([p[0] for p in ports['input']])}",
         f"input arrival, late check: {span([p[1] for p in ports['input']])}",
@@ -153,6 +183,11 @@ def main():
         f"output required, late check: {span([p[1] for p in ports['output']])}",
         f"inputs that nothing reads: {', '.join(unread) or 'none'}",
     ]
+    lines += ["", "hold buffers by the register they delay (largest groups):"]
+    lines += [f"  {group:<32}{count:>8}" for group, count in hold_groups[:12]]
+    rest = sum(count for _, count in hold_groups[12:])
+    if rest:
+        lines.append(f"  {f'{len(hold_groups) - 12} other groups':<32}{rest:>8}")
     lines += [f"FAIL: {p}" for p in problems] or ["PASS"]
     text = "\n".join(lines) + "\n"
     summary_path.write_text(text)

@@ -91,5 +91,85 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 signoff_puts "signal nets $signal_nets unrouted $unrouted"
+# Hold buffers of timing repair, which names them hold<N>. Each one is counted
+# under the register group that takes most of the flops in its fan-out, found
+# by following the nets through logic up to flops, clock gates and ports.
+proc fanout_groups {start} {
+  set groups {}
+  set pending [list $start]
+  set seen [dict create [$start getName] 1]
+  while {[llength $pending] > 0 && [dict size $seen] < 256} {
+    set pending [lassign $pending inst]
+    foreach iterm [$inst getITerms] {
+      if {[$iterm getSigType] ne "SIGNAL" || [$iterm getIoType] ne "OUTPUT"} {
+        continue
+      }
+      set net [$iterm getNet]
+      if {$net eq "NULL"} {
+        continue
+      }
+      foreach sink [$net getITerms] {
+        set load [$sink getInst]
+        if {[$sink getIoType] ne "INPUT" || [dict exists $seen [$load getName]]} {
+          continue
+        }
+        dict set seen [$load getName] 1
+        if {[[$load getMaster] isSequential]} {
+          lappend groups [register_group [$load getName]]
+        } else {
+          lappend pending $load
+        }
+      }
+      foreach port [$net getBTerms] {
+        lappend groups "top port"
+      }
+    }
+  }
+  return $groups
+}
+
+# Unit and register of a flop, without bit indices and cell suffix
+proc register_group {name} {
+  regsub -all {\\?\[[0-9]+\\?\]} $name {} name
+  regsub {\$.*$} $name {} name
+  if {![string match */* $name]} {
+    return "top $name"
+  }
+  regexp {^([^/]+)/(?:.*/)?([^/]+)$} $name -> unit register
+  return "$unit $register"
+}
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set hold_count 0
+set hold_area 0.0
+set group_count [dict create]
+foreach inst [$block getInsts] {
+  if {![regexp {(^|/)hold[0-9]+$} [$inst getName]]} {
+    continue
+  }
+  set master [$inst getMaster]
+  incr hold_count
+  set hold_area [expr {$hold_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  set tally [dict create]
+  foreach group [fanout_groups $inst] {
+    dict incr tally $group
+  }
+  set best "none reached"
+  set most 0
+  foreach group [lsort [dict keys $tally]] {
+    if {[dict get $tally $group] > $most} {
+      set best $group
+      set most [dict get $tally $group]
+    }
+  }
+  dict incr group_count $best
+}
+signoff_puts "== hold buffers"
+signoff_puts "count $hold_count area [format %.1f $hold_area]"
+foreach {group count} [lsort -stride 2 -index 1 -integer -decreasing $group_count] {
+  signoff_puts "group $group buffers $count"
+}
+
 signoff_puts "== end"
 close $::signoff_file
