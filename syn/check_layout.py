@@ -154,6 +154,8 @@ def main():
         fail(f"the hold buffer groups in {signoff_path} do not add up to its count")
     if hold_count > inserted:
         fail(f"{hold_count} hold buffers in the layout, but the repair placed {inserted}")
+    if inserted and not hold_count:
+        fail(f"the repair placed {inserted} hold buffers, and none was found by name in the layout")
 
     def span(values):
         return f"{min(values):.3f} to {max(values):.3f} ns"
