@@ -65,8 +65,18 @@ Weaknesses
   DFE's MSE (+0.11 to +0.82 ns), against about +1.3 ns for the lane ALU paths. They
   move with small changes to the RTL elsewhere, so they are the next ones to
   restructure.
-- The layout carries about 7,100 hold delay cells, because the clock uncertainty of
-  0.2 ns in the constraints also applies to hold. The constraint was not changed.
+- The layout carries 5,834 hold buffers (43,299 um2, ``make pnr``), and 4,415 of
+  them sit on the word-to-word shifts of the lane banks, flop to flop with no
+  logic between. Such a path would pass without its buffer. Taking the buffer's
+  delay off the routed timing of 294 of these paths left 0.02 to 0.10 ns of hold
+  slack at the fast corner (0.07 ns typical), but the repair buffers every path
+  below its margin of 0.1 ns (``HOLD_SLACK_MARGIN``). With a margin of 0.05 ns
+  (``make pnr HOLD_SLACK_MARGIN=0.05``) 148 buffers (1,961 um2) were placed and
+  every slack stayed positive. The margin was not changed. Storing the lane
+  banks by bit slice, so that both flops of every shift sit behind one clock
+  gate, was also tried and made no difference (6,077 buffers, and 147 with the
+  smaller margin), because the skew between the gates of a bank is only about
+  0.02 ns once the clock tree is built.
 - The master enters DATA far from converged. Over the first 2,000 DATA symbols of
   the eight start-order tests on c1000 its slicer SNR was 20.3 to 20.9 dB, against
   28.8 to 32.8 dB at the slave (``make test TEST=order_together CABLE=c1000

@@ -89,9 +89,10 @@ register defaults unless the test sets a field. The cable models are those of
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points at 0 ppm, and 16 of 16 on c1000 at +100 and -100 ppm | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | RTL line and branch coverage over the single-instance suite | at least 90% each | 98.2% of lines (910 of 927), 92.6% of branches (515 of 556) | `make coverage` |
 | formal proofs | every one passes | 9 of 9 tasks, and the bound properties hold in the simulated run | `make formal` |
-| layout of the whole design (34,596 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 45,993 cells, 833,494 um2, 67.3% of a 1,322,450 um2 die | `make pnr` |
-| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.00 ns slow, +4.24 ns fast | `make pnr` |
-| hold slack after layout | not negative at the slow and fast corners | +0.19 ns slow, +0.08 ns fast | `make pnr` |
+| layout of the whole design (34,596 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 44,854 cells, 765,570 um2, 61.8% of a 1,322,450 um2 die | `make pnr` |
+| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +2.94 ns slow, +4.21 ns fast | `make pnr` |
+| hold slack after layout | not negative at the slow and fast corners | +0.249 ns slow, +0.085 ns fast | `make pnr` |
+| hold buffers in the layout | none set | 5,834 cells, 43,299 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 when the 0.2 ns of setup also applied to hold) | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent | `make eq` |
 | synthesized netlist from X through reset | every output known | 0 errors in 22,019 cycles | `make gls` |
 | synthesized netlist, one top-level test | passes | `reset_apb` (c_noecho, seed 1) passed | `make gls` |
