@@ -12,8 +12,8 @@ set_reset_inputs rst_ni
 if {[llength $kept] > 0} {
   set_keep_hierarchy {*}$kept
 }
-# Up to 32 bits behind one gate, so a bank word or a whole tap group shares one gate
-# instead of the six-bit groups that cost and drive alone would pick.
+# Up to 32 bits behind one gate. The lane banks still get eight flops a gate, taken in
+# the order in which the RTL stores them, against about six under cost and drive alone.
 set_clock_gating -cells $clock_gate -max_bits 32
 read_sdc $sdc
 # Aim at 85% of the period, so that paths also meet the clock with ideal clocks and
