@@ -22,6 +22,9 @@ they differ. In them d is the one-way cable delay
 (40 symbols for 1,000 m) and the far end is a slave at 100 ppm unless a row says
 otherwise.
 
+Row V2 comes from the review of the architecture's revision that gates DATA entry
+on the DFE's MSE estimate, before its specification was written.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 8 30 18
@@ -422,6 +425,28 @@ otherwise.
      - This review's rows record the change. T5 and T9 still describe slave mode
        and the rule as it was when they were written.
      - none, a text fix
+   * - V2
+     - A gate that holds DATA until the MSE estimate is below a threshold can stop
+       a link that works. A master that converges to 21.5 dB, error-free with a
+       decision margin of about 7 sigma, never passes a 22 dB gate. It times out
+       in CONVERGE, falls silent, drops the slave to IDLE and repeats this on every
+       retry, ending in FAIL where the build without the gate linked. A threshold
+       right at 22 dB also makes the outcome depend on the estimator's noise.
+     - major
+     - The gate waits at most ``GATE_WINDOWS`` activity windows after the
+       good-symbol count is met, then enters DATA on the old conditions with
+       ``GATE_EXPIRED`` set, and the CONVERGE timeout is held off during the wait.
+       The default ``GATE_THR`` of 439 (26.0 dB) was set from the master-mode phase
+       sweep of the twin, in which every point passed it within 11,165 symbols
+       against the default bound of 32,768, with at least 24.9 dB over the first
+       2,000 DATA symbols. The slave's 60,000-symbol time to DATA holds even when
+       its gate runs out (a relation in the specification's settings for two PHYs).
+     - ``make twin-master``, which fails on a row below 22 dB over the first 2,000
+       DATA symbols or over the run, or on a gate that ran out; the probe and
+       register unit testbenches. The test ``gate_bound``, which forces the bound
+       to run out, and the 22 dB checks at both ends of every ``link``, ``link2``
+       and sweep test come with the reference model's gate and are not in the
+       suite yet.
 
 The review also checked cases that held. The master transmits the PCS symbols
 throughout CONVERGE, and its TX does not depend on its equalizer, so the reload at

@@ -572,8 +572,9 @@ Phase machine
    * - CONVERGE
      - 5
      - PCS
-     - DATA after 2^``HOLD_EXP`` good symbols. Failed attempt (``TIMEOUT``) after
-       ``CONV_TIMEOUT`` * 1024 slots
+     - DATA after 2^``HOLD_EXP`` good symbols and the MSE gate. Failed attempt
+       (``TIMEOUT``) after ``CONV_TIMEOUT`` * 1024 slots, held off while the gate
+       waits
    * - DATA
      - 6
      - PCS
@@ -674,9 +675,9 @@ sides, the settings of the two ends must satisfy these relations. d is the one-w
 cable delay in symbols (at most 40 for 1,000 m). L, ``SETTLE_EXP``, ``SLAVE_QUIET``
 and ``QUIET_TIMEOUT`` are the slave's settings in the first four rows, ``WIDTH``,
 ``UNIT``, ``QUIET_BLOCKS``, ``PEER_BLOCKS`` and ``PEER_TIMEOUT`` the master's, and in
-the fifth row L and ``SETTLE_EXP`` are the master's. In the last three rows
+the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to eighth rows
 ``KP_SHIFT``, ``KI_SHIFT`` and ``QUIET_TIMEOUT`` are the slave's and ``CONV_TIMEOUT``
-the master's.
+the master's, and the ninth row holds the slave's settings alone.
 
 .. list-table::
    :header-rows: 1
@@ -716,6 +717,11 @@ the master's.
      - a slave that restarts while the master is still in CONVERGE waits in
        SEEK_QUIET until that CONVERGE times out
      - 65,536 > 49,296
+   * - L + 2^``SETTLE_EXP`` + 2^``HOLD_EXP`` + 256 * ``GATE_WINDOWS`` + 2,079 <= 60,000
+     - a slave whose symbols are good from the end of its equalizer hold enters DATA
+       within 60,000 symbols of its probe end (slot 32,863) even when its MSE gate
+       runs out
+     - 36,896 <= 60,000
 
 These orders then converge:
 
@@ -742,12 +748,22 @@ These orders then converge:
 - A retrain, reset or link loss of the slave while the master is still in
   CONVERGE: CONVERGE has no link-loss rule, so the master waits for its CONVERGE
   timeout and uses one retry. The slave waits in SEEK_QUIET until the master falls
-  silent and arms on the master's next probe.
+  silent and arms on the master's next probe. A master that is waiting on its MSE
+  gate sees an inactive activity window within 512 + 2d symbols of the slave's
+  silence, which is a bad symbol and ends the wait, so the timeout applies as
+  before, at once if it has already fallen due.
 
 A slave that reaches CONVERGE waits for the master's first symbols for
 64 * ``PEER_BLOCKS`` minus its own probe time plus 2d, under about 200 symbols with
 the defaults, well inside its activity and CONVERGE timeouts. Collisions are
 resolved by these timeouts and the backoff, never by the timing of two clocks.
+
+The MSE gate adds no relation for ``CONV_TIMEOUT``, because the timeout is held off
+while a gate waits and a wait ends within 256 * ``GATE_WINDOWS`` symbols. Its only
+cost is time: a master whose gate runs out enters DATA at the latest
+256 * ``GATE_WINDOWS`` + 3 slots after the good-symbol count is met, which can be
+later than its CONVERGE timeout. The master sends the PCS symbols in CONVERGE as
+in DATA, so a slave already in DATA sees no difference while the master waits.
 
 LOAD and the residual check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -771,8 +787,69 @@ therefore begin no earlier than slot m_c + 8,192 + 2^``HOLD_EXP`` + 2 in master
 mode. Without the last condition a master whose unit main tap already gives a low
 mse would pass decisions from an equalizer that does not adapt yet, and its reload
 would fall inside DATA. A good-symbol counter
-counts consecutive good symbols and restarts at 0 on a bad one. When it reaches
-2^``HOLD_EXP``, DATA begins at slot m + 3.
+counts consecutive good symbols and restarts at 0 on a bad one. At the first
+CONVERGE slot it restarts at 0.
+
+A good-symbol count alone lets a master enter DATA at about 20 dB of slicer SNR,
+so DATA entry also waits on the MSE gate. The symbol m0 at which the counter
+reaches 2^``HOLD_EXP`` starts the gate's wait, and from m0 on each symbol m of the
+wait is checked against these rules in order:
+
+.. list-table:: Symbols of the MSE gate's wait
+   :header-rows: 1
+
+   * - symbol m
+     - outcome
+   * - bad
+     - the wait ends without DATA and the counter restarts at 0. A new wait, with a
+       fresh bound, starts when the counter reaches 2^``HOLD_EXP`` again
+   * - good, and mse (after m) is below ``GATE_THR``
+     - DATA begins at slot m + 3 and ``GATE_EXPIRED`` is cleared
+   * - good, and the bound runs out at m
+     - DATA begins at slot m + 3 and ``GATE_EXPIRED`` is set
+   * - good otherwise
+     - the wait goes on
+
+The bound counts the ends of activity windows, the symbols with
+(m - m_c) mod 256 = 255. It runs out at the first window end m after m0 at which
+the number of window ends from m0 + 1 to m is at least ``GATE_WINDOWS``, and at m0
+itself when ``GATE_WINDOWS`` is 0 at m0. A wait therefore lasts at most
+256 * ``GATE_WINDOWS`` symbols, and a block whose MSE never passes the gate still
+enters DATA on the good-symbol count, so a link never fails on the gate alone.
+``GATE_THR`` and ``GATE_WINDOWS`` are read at every symbol, so a write during a
+wait applies from the next symbol on and the window ends already counted stay
+counted.
+
+For example, take a slave with m_c = 0, ``HOLD_EXP`` = 10 and every symbol good
+from the end of its equalizer hold. The counter reaches 1,024 at m0 = 2,047, which
+is also a window end. With an mse below ``GATE_THR`` there, DATA begins at slot
+2,050, as it would without the gate. With ``GATE_WINDOWS`` = 2 and an mse that stays
+at or above ``GATE_THR``, the bound runs out at the window end 2,559, and DATA
+begins at slot 2,562 with ``GATE_EXPIRED`` set.
+
+The mse is in r^2 units and the slicer level is 512, so a threshold t stands for a
+slicer SNR of 10 log10((2/3) * 512^2 / t) dB, and 22 dB is an mse of 1,103. The
+default ``GATE_THR`` of 439 is 26.0 dB. It sits well above 22 dB because the mse is
+a 64-symbol average that scatters by about 0.5 dB about the true figure, and
+because the fixed-point equalizer settles a few dB below the double-precision one.
+In the master-mode phase sweep of the double-precision twin (``make twin-master``)
+every master passed it within 11,165 symbols of m0, against the default bound of
+128 windows (32,768 symbols), and had at least 24.9 dB of slicer SNR over its first
+2,000 DATA symbols.
+
+The CONVERGE timeout is held off while the gate waits. At a CONVERGE slot start, a
+good symbol decided there that starts, continues or ends a wait comes first. The
+timeout comes next, and is taken only when no wait was running before that slot
+start. The counter update comes last. A timeout that falls due during a wait is
+therefore taken at the first slot start after a bad symbol ends the wait, unless
+the symbol decided there enters DATA or starts a new wait (possible only with
+``HOLD_EXP`` = 0). A wait always ends in DATA or with a bad symbol, so the hold-off
+cannot keep CONVERGE going for good.
+
+``GATE_EXPIRED`` in ``HEK_STATUS`` tells firmware how the latest DATA entry came
+about. It is written at every DATA entry, cleared when a START takes effect, and
+reset to 0. Leaving DATA, a failed attempt and STOP leave it unchanged, so it can
+still be read after a link loss. ``LINK_UP`` is set on both kinds of DATA entry.
 
 In DATA, a symbol with mse above ``LOSS_THR``, or an activity window that ends
 inactive, is link loss. The phase becomes IDLE at slot m + 3 with cause
@@ -805,8 +882,11 @@ A START or STOP takes effect at the first slot start at least two cycles after
 the cycle in which the write completes, or 12 cycles after that cycle when no slot
 starts before that. When several transitions fall on one slot start, STOP comes
 first, then START, then a spacing violation, then the phase's own transitions
-(DATA entry wins over the CONVERGE timeout, a finished quiet window over the QUIET
-timeout, and a spacing violation in DATA over link loss). A command written in
+(DATA entry and the start or continuation of the MSE gate's wait win over the
+CONVERGE timeout, a finished quiet window over the QUIET timeout, and a spacing
+violation in DATA over link loss). A START, STOP, spacing violation or strobe loss
+during the gate's wait ends it like any other CONVERGE slot, and nothing of the
+wait carries over to the next CONVERGE. A command written in
 the cycle that strobe loss is detected wins, and FAIL follows a cycle later if the
 strobes are still absent. Strobe loss is not a failed attempt: it uses no retry
 and sets FAILED only, even in DATA.
@@ -880,7 +960,8 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x0C
      - ``HEK_STATUS``
      - RO
-     - [3:0] PHASE, [5:4] RETRIES_LEFT, [10:8] CAUSE, [16] LINK (phase is DATA)
+     - [3:0] PHASE, [5:4] RETRIES_LEFT, [10:8] CAUSE, [16] LINK (phase is DATA),
+       [17] GATE_EXPIRED (0)
    * - 0x10
      - ``HEK_IRQ_STATUS``
      - W1C
@@ -974,6 +1055,10 @@ return 0. Unused bits read 0 and ignore writes.
      - ``HEK_PEER``
      - RW
      - [9:0] PEER_BLOCKS (548), [15:12] PEER_TIMEOUT (4), [23:16] SLAVE_QUIET (32)
+   * - 0x6C
+     - ``HEK_DATA_GATE``
+     - RW
+     - [15:0] GATE_THR (439), [23:16] GATE_WINDOWS (128)
 
 Every configuration field is live: it applies from the cycle after the write, with
 three exceptions. ``CONV_LATENCY``, ``PN_SEED`` and ``ROLE`` are sampled when QUIET is

@@ -43,6 +43,12 @@ Features not built yet
        did not end within five minutes. The LOAD and HOLD bounds are proved under
        an assumption on the block results of ``hek_rxfront`` (at most one a slot,
        and the next within 64 slots), which is checked in simulation only.
+   * - checks of the MSE gate at the top level
+     - The test ``gate_bound``, which forces the gate's bound to run out, and the
+       22 dB checks at both ends over the first 2,000 DATA symbols and over the run
+       of every ``link``, ``link2`` and sweep test are written with the reference
+       model's gate and are not in the suite yet. Until then the top-level tests
+       compare the RTL's gated DATA entry against a model without the gate.
    * - gate-level tests beyond reset
      - Synthesis drops the slicer fields q, d and data from hek_dfe's port because no
        unit reads them, so the testbench's slicer stream cannot be compared on the
