@@ -83,9 +83,11 @@ Weaknesses
   DATA entry is as low as 19.7 dB at two of the sixteen points (far-end phases
   about 0.73 and 0.23), against 29.3 to 30.7 dB at the slave. The sweep has no SNR
   target.
-- ``make twin-master`` fails on a row without DATA or with symbol errors, but not
-  on a low SNR. Its lowest rows are c1000 at far-end phases 0.375 and 0.875, at
-  26.0 dB, and it runs one seed at 0 ppm.
+- ``make twin-master`` runs one seed at 0 ppm. With the MSE gate at its defaults
+  its lowest rows over the first 2,000 DATA symbols are c1000 at far-end phases
+  0.375 and 0.875 (24.9 and 25.6 dB), and the longest wait of the gate is 11,165
+  symbols, at 0.875. Without the gate the same sweep gave 18.4 to 20.8 dB at three
+  c1000 points.
 - In the echo-tail study (``make twin-tail``) HOLD on c1000_open ends on the
   design's own leftover echo (about 1,930 LSB^2 against a ``RESID_THR`` of 64)
   rather than on the far end, because the study switches the residual check off

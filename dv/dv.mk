@@ -164,32 +164,45 @@ twin-tail: $(TWIN_DIR)/tail_study
 	status=$$?; sort -s -k1,1 -k3,3 -k6,6 -k5,5n -k2,2n $(TWIN_DIR)/tail.rows; exit $$status
 
 # The far end starts at HOLD entry and two loud blocks end HOLD, as in the
-# single-instance testbench. The twin decides DATA entry on its own slicer and
-# hold, and CONV_TIMEOUT and LOSS_THR are raised so that the model keeps the
-# slots running whatever its own equalizer does. to_data counts slots from the
-# first CONVERGE slot. Every cable and phase must give one row that reaches
-# DATA and then has no symbol errors in TWIN_MASTER_SYMBOLS checked symbols.
+# single-instance testbench. The twin decides DATA entry on its own slicer, hold
+# and MSE gate (HEK_DATA_GATE at its reset value, or TWIN_GATE), and CONV_TIMEOUT
+# and LOSS_THR are raised so that the model keeps the slots running whatever its
+# own equalizer does. to_data counts slots from the first CONVERGE slot and wait
+# the symbols of the gate's wait. Every cable and phase must give one row that
+# reaches DATA through the gate's threshold, has a slicer SNR of at least
+# TWIN_MIN_SNR dB over the first 2,000 DATA symbols and over the run, and has no
+# symbol errors in TWIN_MASTER_SYMBOLS checked symbols.
+TWIN_GATE ?=
+TWIN_MIN_SNR ?= 22
 twin-master: $(TWIN_DIR)/twin_study
-	@printf '%-10s %9s %8s %6s %10s %8s %8s %8s\n' cable far_phase main_tap data to_data snr_db errors symbols
+	@printf '%-10s %9s %8s %6s %10s %8s %6s %9s %8s %8s %8s\n' cable far_phase main_tap data to_data wait gate \
+	  snr_2000 snr_db errors symbols
 	@for cable in $(TWIN_FAR_CABLES); do for phase in $(TWIN_PHASES); do \
 	  echo "--cable $$cable --chan far_phase=$$phase"; done; done \
 	| xargs -P $(JOBS) -L 1 sh -c '$< --test master --seed $(TWIN_MASTER_SEED) --symbols $(TWIN_MASTER_SYMBOLS) \
 	    --follow twin --main-rule $(TWIN_RULE) --main-pairs $(TWIN_MAIN_PAIRS) --main-hold $(TWIN_MAIN_HOLD) \
-	    --write CONVERGE=0x00400AFF --write MSE_THR=0xFFFF1000 "$$@" > $(TWIN_DIR)/master.$$$$.log \
+	    --write CONVERGE=0x00400AFF --write MSE_THR=0xFFFF1000 $(if $(TWIN_GATE),--write DATA_GATE=$(TWIN_GATE)) \
+	    "$$@" > $(TWIN_DIR)/master.$$$$.log \
 	    && sed -n "s/^ROW //p" $(TWIN_DIR)/master.$$$$.log | grep . && rm -f $(TWIN_DIR)/master.$$$$.log' sh \
 	  > $(TWIN_DIR)/master.rows; status=$$?; sort -s -k1,1 -k2,2n $(TWIN_DIR)/master.rows; \
-	awk -v cables='$(TWIN_FAR_CABLES)' -v phases='$(TWIN_PHASES)' -v symbols=$(TWIN_MASTER_SYMBOLS) ' \
+	awk -v cables='$(TWIN_FAR_CABLES)' -v phases='$(TWIN_PHASES)' -v symbols=$(TWIN_MASTER_SYMBOLS) \
+	    -v min_snr=$(TWIN_MIN_SNR) ' \
 	  BEGIN { count = split(cables, cable, " "); total = count * split(phases, phase, " "); \
 	    for (i = 1; i <= count; i++) for (j in phase) wanted[cable[i] " " sprintf("%.3f", phase[j])] = 1 } \
 	  { key = $$1 " " sprintf("%.3f", $$2) } \
-	  NF != 8 || $$2 !~ /^[0-9.]+$$/ || $$5 !~ /^-?[0-9]+$$/ || $$7 !~ /^-?[0-9]+$$/ || $$8 !~ /^[0-9]+$$/ \
+	  NF != 11 || $$2 !~ /^[0-9.]+$$/ || $$5 !~ /^-?[0-9]+$$/ || $$6 !~ /^-?[0-9]+$$/ \
+	    || $$8 !~ /^-?[0-9.]+$$/ || $$9 !~ /^-?[0-9.]+$$/ || $$10 !~ /^-?[0-9]+$$/ || $$11 !~ /^[0-9]+$$/ \
 	    || !(key in wanted) || (key in seen) { print "twin-master: unparsed or unexpected row: " $$0; bad++; next } \
-	  { seen[key] = 1; rows++ } \
+	  { seen[key] = 1; rows++; if (max_wait == "" || $$6 > max_wait) max_wait = $$6 } \
 	  $$4 != "yes" { print "twin-master: no DATA on " key; bad++; next } \
-	  $$7 != 0 || $$8 < symbols { print "twin-master: " $$7 " errors in " $$8 " checked symbols on " key " (0 in " symbols " needed)"; bad++ } \
+	  $$7 != "mse" { print "twin-master: the gate ran out of windows on " key; bad++ } \
+	  $$8 < min_snr || $$9 < min_snr \
+	    { print "twin-master: slicer SNR " $$8 " dB (first 2000) and " $$9 " dB (run) on " key " (" min_snr " dB needed)"; bad++ } \
+	  $$10 != 0 || $$11 < symbols { print "twin-master: " $$10 " errors in " $$11 " checked symbols on " key " (0 in " symbols " needed)"; bad++ } \
 	  END { for (key in wanted) if (!(key in seen)) { print "twin-master: no row for " key; bad++ } \
 	    if (bad) { print "twin-master: FAILED with " bad " faults, " total " rows expected"; exit 1 } \
-	    print "twin-master: " rows " of " total " rows reached DATA with no symbol errors" }' \
+	    print "twin-master: " rows " of " total " rows reached DATA through the gate, at least " min_snr \
+	      " dB and no symbol errors, longest wait " max_wait " symbols" }' \
 	  $(TWIN_DIR)/master.rows || status=1; exit $$status
 
 # Both detectors drive the same exact second-order loop of the specification

@@ -35,6 +35,8 @@
 #define MAIN_WINDOW_FIRST 7936
 #define MAIN_WINDOW_LAST 8191
 #define AFTER_WINDOW_LAST 16384
+#define ACTIVITY_WINDOW 256
+#define ENTRY_SYMBOLS 2000
 /* two loud blocks end HOLD, as in the single-instance testbench, whose far
    end also starts at HOLD entry */
 #define MASTER_PEER 0x00024002u
@@ -78,6 +80,7 @@ static struct {
   struct reg_write writes[MAX_WRITES];
   int write_count;
   unsigned ctrl;
+  unsigned data_gate;
 } opt;
 
 static struct {
@@ -132,6 +135,12 @@ static struct {
   long long twin_hold;
   long long twin_data_slot;
 
+  /* MSE gate of the twin: wait start, window ends counted, how it ended */
+  int twin_gate_wait;
+  long long twin_gate_start;
+  long long twin_gate_windows;
+  int twin_gate_expired;
+
   /* manual steps from the driver, and the detector sweep */
   int inject;
   int sweep_index;
@@ -165,7 +174,7 @@ static const struct {
     {"MSE_THR", HEK_MSE_THR},   {"BACKOFF", HEK_BACKOFF},     {"EC_GEAR", HEK_EC_GEAR},
     {"FFE_GEAR", HEK_FFE_GEAR}, {"DFE_GEAR", HEK_DFE_GEAR},   {"TIMING", HEK_TIMING},
     {"AGC", HEK_AGC},           {"PN_SEED", HEK_PN_SEED},     {"DC_CFG", HEK_DC_CFG},
-    {"PEER", HEK_PEER},
+    {"PEER", HEK_PEER},         {"DATA_GATE", HEK_DATA_GATE},
 };
 
 static void usage(void) {
@@ -215,6 +224,7 @@ static void parse_options(int argc, char **argv) {
   opt.noise_db = -60.0;
   opt.trace = 0;
   opt.ctrl = HEK_CTRL_RESET;
+  opt.data_gate = HEK_DATA_GATE_RESET;
   opt.main_rule = HEK_TWIN_MAIN_SPEC;
   opt.main_pairs = HEK_TWIN_MAIN_PAIRS;
   opt.main_hold = HEK_TWIN_MASTER_HOLD;
@@ -317,6 +327,7 @@ static void parse_options(int argc, char **argv) {
         usage();
       }
       if (opt.writes[opt.write_count].addr == HEK_CTRL) opt.ctrl = opt.writes[opt.write_count].data;
+      if (opt.writes[opt.write_count].addr == HEK_DATA_GATE) opt.data_gate = opt.writes[opt.write_count].data;
       opt.write_count++;
     } else {
       usage();
@@ -422,35 +433,54 @@ static void print_pulse(void) {
   }
 }
 
+/* The twin's own DATA entry: 2^HOLD_EXP good symbols, then the MSE gate. The
+   gate register is kept here, because the model need not have it. */
 static void twin_data_criterion(long long n, int d, double err) {
   unsigned mse_thr = read_reg(HEK_MSE_THR);
   unsigned converge = read_reg(HEK_CONVERGE);
   double data_thr = HEK_GET(mse_thr, HEK_MSE_THR_DATA_THR);
+  double gate_thr = HEK_GET(opt.data_gate, HEK_DATA_GATE_THR);
+  long long gate_windows = HEK_GET(opt.data_gate, HEK_DATA_GATE_WINDOWS);
   int hold_exp = (int)HEK_GET(converge, HEK_CONVERGE_HOLD_EXP);
   int act_min = (int)HEK_GET(converge, HEK_CONVERGE_ACT_MIN);
+  int window_end = (n - sim.converge_slot) % ACTIVITY_WINDOW == ACTIVITY_WINDOW - 1;
+  int bound_out;
   double e = err / 16.0;
   if (e > 1023.0) e = 1023.0;
   if (e < -1024.0) e = -1024.0;
   sim.twin_mse += (e * e - sim.twin_mse) / 64.0;
   if (d != 0) sim.twin_activity++;
-  if ((n - sim.converge_slot) % 256 == 255) {
+  if (window_end) {
     sim.twin_window_done = 1;
     sim.twin_window_active = sim.twin_activity >= act_min;
     sim.twin_activity = 0;
   }
   if (sim.twin_data_slot >= 0) return;
-  if (sim.twin_mse < data_thr && sim.twin_window_done && sim.twin_window_active &&
-      n - sim.converge_slot >= hek_twin_eq_hold()) {
-    sim.twin_hold++;
-  } else {
+  if (!(sim.twin_mse < data_thr && sim.twin_window_done && sim.twin_window_active &&
+        n - sim.converge_slot >= hek_twin_eq_hold())) {
     sim.twin_hold = 0;
+    sim.twin_gate_wait = 0;
+    return;
   }
-  if (sim.twin_hold >= (1LL << hold_exp)) {
-    sim.twin_data_slot = n + 3;
-    if (opt.follow_twin && opt.study != STUDY_PROBE_INIT) {
-      sim.end_slot = sim.twin_data_slot + opt.symbols;
-      sim.measure_first = sim.twin_data_slot;
-    }
+  sim.twin_hold++;
+  if (sim.twin_hold < (1LL << hold_exp)) return;
+
+  if (!sim.twin_gate_wait) {
+    sim.twin_gate_wait = 1;
+    sim.twin_gate_start = n;
+    sim.twin_gate_windows = 0;
+    bound_out = gate_windows == 0;
+  } else {
+    if (window_end) sim.twin_gate_windows++;
+    bound_out = window_end && sim.twin_gate_windows >= gate_windows;
+  }
+  if (sim.twin_mse >= gate_thr && !bound_out) return;
+
+  sim.twin_gate_expired = sim.twin_mse >= gate_thr;
+  sim.twin_data_slot = n + 3;
+  if (opt.follow_twin && opt.study != STUDY_PROBE_INIT) {
+    sim.end_slot = sim.twin_data_slot + opt.symbols;
+    sim.measure_first = sim.twin_data_slot;
   }
 }
 
@@ -678,6 +708,14 @@ static struct symbol_result measure_symbols(const signed char *d, const float *e
   return r;
 }
 
+/* slicer SNR over symbols first to last */
+static double span_snr_db(const float *e, long long first, long long last) {
+  double sum = 0.0;
+  long long n;
+  for (n = first; n <= last; n++) sum += (double)e[n - sim.converge_slot] * e[n - sim.converge_slot];
+  return db10((2.0 / 3.0) * SLICER_LEVEL * SLICER_LEVEL * (double)(last - first + 1) / sum);
+}
+
 /* Detector sweep: with the equalizer frozen, walk the phase in steps from the
    driver and print each detector's mean at every offset. */
 static const int sweep_offsets[] = {0, 4, 8, 16, 24, 32, 0, -4, -8, -16, -24, -32, 0};
@@ -831,15 +869,20 @@ static void print_loop(long long first, long long last) {
 }
 
 /* One row of a sweep table, from the twin's figures. to_data counts slots from
-   m_c, and symbols counts only those checked against a known far-end symbol. */
-static void print_row(int data, long long to_data, double snr_db, long long errors, long long symbols) {
+   m_c, wait the symbols from the start of the gate's wait to the symbol that
+   ended it, and symbols counts only those checked against a known far-end
+   symbol. snr_entry covers the first ENTRY_SYMBOLS DATA symbols, snr_db the run. */
+static void print_row(int data, long long to_data, double snr_entry, double snr_db, long long errors,
+                      long long symbols) {
   double far_phase = 0.0;
+  long long wait = data ? sim.twin_data_slot - 3 - sim.twin_gate_start : -1;
+  const char *gate = !data ? "-" : sim.twin_gate_expired ? "bound" : "mse";
   int i;
   for (i = 0; i < opt.chan_count; i++) {
     if (strcmp(opt.chan_key[i], "far_phase") == 0) far_phase = opt.chan_value[i];
   }
-  printf("ROW %-10s %9.3f %8d %6s %10lld %8.2f %8lld %8lld\n", opt.cable_name, far_phase, hek_twin_main_tap(),
-         data ? "yes" : "no", to_data, snr_db, errors, symbols);
+  printf("ROW %-10s %9.3f %8d %6s %10lld %8lld %6s %9.2f %8.2f %8lld %8lld\n", opt.cable_name, far_phase,
+         hek_twin_main_tap(), data ? "yes" : "no", to_data, wait, gate, snr_entry, snr_db, errors, symbols);
 }
 
 static void report(void) {
@@ -854,7 +897,7 @@ static void report(void) {
          hek_model_phase(), hek_model_cause());
   if (sim.converge_slot < 0) {
     printf("RESULT no CONVERGE: phase %d cause %d\n", hek_model_phase(), hek_model_cause());
-    if (opt.study != STUDY_PROBE_INIT) print_row(0, -1, -999.0, -1, 0);
+    if (opt.study != STUDY_PROBE_INIT) print_row(0, -1, -999.0, -999.0, -1, 0);
     return;
   }
 
@@ -904,6 +947,7 @@ static void report(void) {
     long long to_data = sim.twin_data_slot >= 0 ? sim.twin_data_slot - sim.converge_slot : -1;
     struct symbol_result model;
     struct symbol_result twin;
+    double entry_db;
     if (opt.follow_twin && sim.twin_data_slot >= 0) {
       first = sim.twin_data_slot;
     } else if (opt.follow_twin) {
@@ -928,7 +972,7 @@ static void report(void) {
     if (last - first + 1 < 2 * SYNC_SYMBOLS) {
       printf("RESULT %s %s too few symbols to measure (%lld)\n", opt.study_name, opt.cable_name,
              last - first + 1);
-      print_row(sim.twin_data_slot >= 0, to_data, -999.0, -1, 0);
+      print_row(sim.twin_data_slot >= 0, to_data, -999.0, -999.0, -1, 0);
       return;
     }
     model = measure_symbols(sim.d_model, sim.e_model, first, last);
@@ -946,7 +990,11 @@ static void report(void) {
            sim.data_slot >= 0 ? sim.data_slot - probe_end : -1,
            sim.twin_data_slot >= 0 ? sim.twin_data_slot - probe_end : -1, model.snr_db, twin.snr_db,
            model.errors, twin.errors, model.count, hek_chan_pi_steps());
-    print_row(sim.twin_data_slot >= 0, to_data, twin.snr_db, twin.errors, twin.count - twin.unknown);
+    entry_db = span_snr_db(sim.e_twin, first, first + ENTRY_SYMBOLS - 1);
+    printf("first %d symbols from %s: model snr %.2f dB, twin snr %.2f dB\n", ENTRY_SYMBOLS,
+           opt.follow_twin ? "twin DATA entry" : "DATA entry", span_snr_db(sim.e_model, first, first + ENTRY_SYMBOLS - 1),
+           entry_db);
+    print_row(sim.twin_data_slot >= 0, to_data, entry_db, twin.snr_db, twin.errors, twin.count - twin.unknown);
     print_loop(first, last);
   }
 }
