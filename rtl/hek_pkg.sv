@@ -180,12 +180,15 @@ package hek_pkg;
     logic signed [SlicerWidth-1:0] err;
   } hek_slicer_t;
 
-  // per-symbol equalizer status, from hek_dfe to hek_probe
+  // per-symbol equalizer status, from hek_dfe to hek_probe; gate is mse below GATE_THR
+  // and window_end marks the last symbol of an activity window
   typedef struct packed {
     logic valid;
     logic data;
     logic good;
     logic loss;
+    logic gate;
+    logic window_end;
   } hek_eq_status_t;
 
   // EC status, from hek_ecctl to hek_probe and hek_regs
@@ -259,6 +262,8 @@ package hek_pkg;
     logic [9:0] peer_blocks;
     logic [3:0] peer_timeout;
     logic [7:0] slave_quiet;
+    logic [15:0] gate_thr;
+    logic [7:0] gate_windows;
   } hek_cfg_t;
 
   // one-cycle commands from hek_regs
@@ -275,6 +280,7 @@ package hek_pkg;
     hek_phase_e phase;
     logic [1:0] retries_left;
     hek_cause_e cause;
+    logic gate_expired;
   } hek_train_status_t;
 
   typedef struct packed {
@@ -316,6 +322,7 @@ package hek_pkg;
   localparam logic [7:0] RegCoefData = 8'h60;
   localparam logic [7:0] RegDcCfg = 8'h64;
   localparam logic [7:0] RegPeer = 8'h68;
+  localparam logic [7:0] RegDataGate = 8'h6C;
 
   localparam logic [31:0] IdValue = 32'h4845_4B01;
 
@@ -361,7 +368,9 @@ package hek_pkg;
       dc_shift: 4'd14,
       peer_blocks: 10'd548,
       peer_timeout: 4'd4,
-      slave_quiet: 8'd32
+      slave_quiet: 8'd32,
+      gate_thr: 16'd439,
+      gate_windows: 8'd128
   };
 
   // gear of a pair counted from the first CONVERGE slot

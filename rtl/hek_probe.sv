@@ -151,6 +151,19 @@ module hek_probe
   logic eq_flag_q;
   logic eq_now;
   logic eq_flag_now;
+  logic eq_gate_d;
+  logic eq_gate_q;
+  logic eq_gate_now;
+  logic eq_window_d;
+  logic eq_window_q;
+  logic eq_window_now;
+
+  // MSE gate before DATA; in the wait the event counter counts window ends
+  logic gate_wait_d;
+  logic gate_wait_q;
+  logic gate_bound_out;
+  logic gate_expired_d;
+  logic gate_expired_q;
 
   // decisions of this cycle
   logic enter_quiet;
@@ -302,13 +315,19 @@ module hek_probe
   assign eq_flag = (phase_q == PhConverge) ? eq_status_i.good : eq_status_i.loss;
   assign eq_now = eq_relevant || eq_pending_q;
   assign eq_flag_now = eq_pending_q ? eq_flag_q : eq_flag;
+  assign eq_gate_now = eq_pending_q ? eq_gate_q : eq_status_i.gate;
+  assign eq_window_now = eq_pending_q ? eq_window_q : eq_status_i.window_end;
 
   always_comb begin
     eq_pending_d = eq_now;
     eq_flag_d = eq_flag_now;
+    eq_gate_d = eq_gate_now;
+    eq_window_d = eq_window_now;
     if (slot_end || (phase_d != phase_q)) begin
       eq_pending_d = 1'b0;
       eq_flag_d = 1'b0;
+      eq_gate_d = 1'b0;
+      eq_window_d = 1'b0;
     end
   end
 
@@ -374,6 +393,11 @@ module hek_probe
   // 2^HOLD_EXP is reached once any bit at or above HOLD_EXP is set
   assign hold_reached = (count_inc >> cfg_i.hold_exp) != '0;
 
+  // A bound of 0 runs out on the symbol that starts the wait, any other on a window end.
+  assign gate_bound_out = gate_wait_q
+      ? (eq_window_now && (count_inc >= CountWidth'(cfg_i.gate_windows)))
+      : (cfg_i.gate_windows == '0);
+
   assign check_slot = LastSlotBeforeCheck + SlotIndexWidth'(conv_latency_q);
 
   // Phase machine
@@ -395,6 +419,8 @@ module hek_probe
     settling_d = settling_q;
     measuring_d = measuring_q;
     slave_d = slave_q;
+    gate_wait_d = gate_wait_q;
+    gate_expired_d = gate_expired_q;
     if (slot_end) begin
       timer_d = (phase_q == PhBackoff) ? backoff_timer_inc : timer_inc;
     end
@@ -406,6 +432,7 @@ module hek_probe
         phase_d = PhQuiet;
         retries_d = cfg_i.retries;
         cause_d = CauseNone;
+        gate_expired_d = 1'b0;
         enter_quiet = 1'b1;
       end
     end else if (strobe_lost) begin
@@ -527,14 +554,25 @@ module hek_probe
               failed_cause   = CauseTimeout;
             end
           end
+          // Once the good-symbol count is met, DATA waits for the MSE gate or its bound,
+          // and the timeout is held off until a bad symbol ends the wait.
           PhConverge: begin
-            if (eq_now && eq_flag_now && hold_reached) begin
-              phase_d = PhData;
-            end else if (timeout_reached) begin
+            if (eq_now && eq_flag_now && (gate_wait_q || hold_reached)) begin
+              if (eq_gate_now || gate_bound_out) begin
+                phase_d = PhData;
+                gate_expired_d = !eq_gate_now;
+              end else if (!gate_wait_q) begin
+                gate_wait_d = 1'b1;
+                count_d = '0;
+              end else if (eq_window_now) begin
+                count_d = count_inc;
+              end
+            end else if (timeout_reached && !gate_wait_q) begin
               attempt_failed = 1'b1;
               failed_cause   = CauseTimeout;
             end else if (eq_now) begin
               count_d = eq_flag_now ? count_inc : '0;
+              gate_wait_d = 1'b0;
             end
           end
           PhData: begin
@@ -589,6 +627,7 @@ module hek_probe
     if (phase_d != phase_q) begin
       settling_d  = 1'b0;
       measuring_d = 1'b0;
+      gate_wait_d = 1'b0;
     end
     if ((phase_d inside {PhHold, PhConverge}) && (phase_d != phase_q)) begin
       timer_d = '0;
@@ -700,6 +739,10 @@ module hek_probe
       energy_over_q <= 1'b0;
       eq_pending_q <= 1'b0;
       eq_flag_q <= 1'b0;
+      eq_gate_q <= 1'b0;
+      eq_window_q <= 1'b0;
+      gate_wait_q <= 1'b0;
+      gate_expired_q <= 1'b0;
       attempt_start_q <= 1'b0;
       converge_start_q <= 1'b0;
       energy_restart_q <= 1'b0;
@@ -736,6 +779,10 @@ module hek_probe
       energy_over_q <= energy_over_d;
       eq_pending_q <= eq_pending_d;
       eq_flag_q <= eq_flag_d;
+      eq_gate_q <= eq_gate_d;
+      eq_window_q <= eq_window_d;
+      gate_wait_q <= gate_wait_d;
+      gate_expired_q <= gate_expired_d;
       attempt_start_q <= attempt_start_d;
       converge_start_q <= converge_start_d;
       energy_restart_q <= energy_restart_d;
@@ -772,6 +819,7 @@ module hek_probe
   assign status_o.phase = phase_q;
   assign status_o.retries_left = retries_q;
   assign status_o.cause = cause_q;
+  assign status_o.gate_expired = gate_expired_q;
 
   always_comb begin
     events_o = events_q;
@@ -840,6 +888,24 @@ module hek_probe
               slave_phase && (slave_q == SlaveSeekLoud) |-> failed_cause != CauseBusy)
   `HEK_ASSERT(a_slave_armed_bound,
               slave_phase && (slave_q == SlaveArmed) |-> count_q < ArmedCountBound)
+
+  // MSE gate
+  `HEK_ASSERT(a_gate_wait_in_converge, gate_wait_q |-> phase_q == PhConverge)
+  `HEK_ASSERT(a_gate_wait_after_count, !gate_wait_q && gate_wait_d |-> eq_now && eq_flag_now
+              && hold_reached && !eq_gate_now && !gate_bound_out && (phase_d == PhConverge))
+  `HEK_ASSERT(a_gate_holds_timeout, slot_end && gate_wait_q && !cmd_apply && !spacing_now
+              |-> !attempt_failed)
+  `HEK_ASSERT(a_data_through_gate, slot_end && (phase_q == PhConverge) && (phase_d == PhData)
+              |-> eq_now && eq_flag_now && (eq_gate_now || gate_bound_out))
+  `HEK_ASSERT(a_gate_expired_on_entry, gate_expired_d && !gate_expired_q |-> (phase_q == PhConverge)
+              && (phase_d == PhData) && !eq_gate_now)
+  `HEK_ASSERT(a_gate_expired_cleared, gate_expired_q && !gate_expired_d |-> (cmd_apply && !cmd_stop_now)
+              || ((phase_q == PhConverge) && (phase_d == PhData)))
+  `HEK_COVER(c_gate_wait, !gate_wait_q && gate_wait_d)
+  `HEK_COVER(c_gate_passed, gate_wait_q && (phase_d == PhData) && eq_gate_now)
+  `HEK_COVER(c_gate_bound_out, gate_wait_q && (phase_d == PhData) && !eq_gate_now)
+  `HEK_COVER(c_gate_wait_broken, gate_wait_q && !gate_wait_d && (phase_d == PhConverge))
+  `HEK_COVER(c_gate_timeout_held, slot_end && gate_wait_q && timeout_reached)
 
   `HEK_COVER(c_hold_to_converge, (phase_q == PhHold) && (phase_d == PhConverge))
   `HEK_COVER(c_hold_loud_at_timeout,

@@ -125,6 +125,7 @@ module hek_regs
         read_data[5:4] = train_status_i.retries_left;
         read_data[10:8] = train_status_i.cause;
         read_data[16] = train_status_i.phase == PhData;
+        read_data[17] = train_status_i.gate_expired;
         read_only = 1'b1;
       end
       RegIrqStatus: begin
@@ -217,6 +218,10 @@ module hek_regs
         read_data[9:0]   = cfg_q.peer_blocks;
         read_data[15:12] = cfg_q.peer_timeout;
         read_data[23:16] = cfg_q.slave_quiet;
+      end
+      RegDataGate: begin
+        read_data[15:0]  = cfg_q.gate_thr;
+        read_data[23:16] = cfg_q.gate_windows;
       end
       default: begin
         mapped = 1'b0;
@@ -323,6 +328,10 @@ module hek_regs
           cfg_d.peer_blocks  = pwdata_i[9:0];
           cfg_d.peer_timeout = pwdata_i[15:12];
           cfg_d.slave_quiet  = pwdata_i[23:16];
+        end
+        RegDataGate: begin
+          cfg_d.gate_thr     = pwdata_i[15:0];
+          cfg_d.gate_windows = pwdata_i[23:16];
         end
         default: begin
         end

@@ -132,6 +132,7 @@ module hek_probe_tb;
   longint eq_bad_index;  // CONVERGE symbol index (from m_c) that is bad
   bit eq_all_bad;
   longint eq_loss_index;  // DATA symbol index (from the first DATA slot) that reports loss
+  longint eq_gate_from;  // CONVERGE symbol index from which mse is below GATE_THR
   bit pair_reset_request;
 
   // Monitor state
@@ -542,6 +543,8 @@ module hek_probe_tb;
         eq_cycle = 1 + int'(tb_slot % 8);
         eq_next.valid = 1'b1;
         eq_next.data = (pair_phase == PhData);
+        eq_next.gate = (m - converge_slot) >= eq_gate_from;
+        eq_next.window_end = ((m - converge_slot) % 256) == 255;
         if (pair_phase == PhConverge) begin
           eq_next.good = !eq_all_bad && (m - converge_slot != eq_bad_index);
           eq_next.loss = rnd() % 2;
@@ -982,6 +985,7 @@ module hek_probe_tb;
     eq_bad_index = -1;
     eq_all_bad = 1'b0;
     eq_loss_index = -1;
+    eq_gate_from = 0;
     random_gaps = 1'b1;
     forced_gaps.delete();
     pair_reset_request = 1'b0;
@@ -1603,6 +1607,77 @@ module hek_probe_tb;
     expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
   endtask
 
+  // MSE gate: with HOLD_EXP 4 the good-symbol count is met at m_c + 15, and window ends
+  // fall on m_c + 255 + 256k
+  task automatic test_gate();
+    longint snap[8];
+    longint probe;
+    longint converge;
+    longint never;
+    never = longint'(1) << 40;
+    cfg.retries <= 2'd3;
+    snap = event_count;
+
+    // the mse passes the gate during the wait
+    eq_gate_from = 200;
+    start_to_probe(probe);
+    probe_to_load(probe);
+    load_to_converge(probe, converge);
+    expect_change(PhData, converge + 203, "gate passes during the wait");
+    `CHECK(!status.gate_expired, "GATE_EXPIRED clear after the gate passed");
+
+    // A bad symbol after the first window end restarts the count, which is met again
+    // at 316 and starts a fresh bound of two window ends (511 and 767).
+    eq_gate_from = never;
+    eq_bad_index = 300;
+    cfg.gate_windows <= 8'd2;
+    start_to_probe(probe);
+    `CHECK(!status.gate_expired, "GATE_EXPIRED clear after START");
+    probe_to_load(probe);
+    load_to_converge(probe, converge);
+    expect_change(PhData, converge + 770, "bound runs out after a broken wait");
+    `CHECK(status.gate_expired, "GATE_EXPIRED set when the bound ran out");
+    tick(30);
+    command(1'b0, 1'b1);
+    expect_command(PhIdle, "STOP in DATA");
+    `CHECK(status.gate_expired, "STOP keeps GATE_EXPIRED");
+
+    // the wait holds off the CONVERGE timeout of 1,024 slots until its bound at 2,047
+    eq_bad_index = -1;
+    cfg.gate_windows <= 8'd8;
+    tick(30);
+    start_to_probe(probe);
+    `CHECK(!status.gate_expired, "START clears GATE_EXPIRED");
+    probe_to_load(probe);
+    load_to_converge(probe, converge);
+    expect_change(PhData, converge + 2050, "the wait outlasts the CONVERGE timeout");
+    `CHECK(status.gate_expired, "GATE_EXPIRED after the long wait");
+
+    // a bad symbol after the timeout fell due ends the wait, and the timeout follows
+    eq_bad_index = 1100;
+    start_to_probe(probe);
+    probe_to_load(probe);
+    load_to_converge(probe, converge);
+    expect_change(PhBackoff, converge + 1104, "timeout once a bad symbol ends the wait");
+    expect_status(PhBackoff, 2, CauseTimeout, "timeout after the wait");
+
+    // a bound of 0 runs out on the symbol that meets the count
+    eq_bad_index = -1;
+    cfg.gate_windows <= 8'd0;
+    expect_change(PhQuiet, backoff_end_slot, "BACKOFF ends");
+    quiet_to_probe(backoff_end_slot, probe);
+    probe_to_load(probe);
+    load_to_converge(probe, converge);
+    expect_change(PhData, converge + 18, "bound of 0");
+    `CHECK(status.gate_expired, "GATE_EXPIRED with a bound of 0");
+    expect_events(snap, 4, 0, 1, 0, "gate");
+
+    // a retrain from DATA clears it
+    tick(30);
+    start_to_probe(probe);
+    `CHECK(!status.gate_expired, "retrain clears GATE_EXPIRED");
+  endtask
+
   function automatic void push_blocks(bit loud, int count);
     repeat (count) quiet_pattern.push_back(loud);
   endfunction
@@ -1829,7 +1904,8 @@ module hek_probe_tb;
           "hold",
           "hold_commands",
           "slave",
-          "slave_timeouts"
+          "slave_timeouts",
+          "gate"
       };
     end else begin
       list.push_back(name);
@@ -1858,6 +1934,7 @@ module hek_probe_tb;
         "hold_commands": test_hold_commands();
         "slave": test_slave();
         "slave_timeouts": test_slave_timeouts();
+        "gate": test_gate();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     end

@@ -12,7 +12,7 @@ int hek_header_offset(int index)
     HEK_TDR, HEK_TDR_START, HEK_QUIET, HEK_RESID, HEK_CLIP, HEK_CONVERGE,
     HEK_MSE_THR, HEK_BACKOFF, HEK_EC_GEAR, HEK_FFE_GEAR, HEK_DFE_GEAR,
     HEK_TIMING, HEK_STEP, HEK_AGC, HEK_AGC_DC, HEK_MSE, HEK_PN_SEED,
-    HEK_COEF_SEL, HEK_COEF_DATA, HEK_DC_CFG, HEK_PEER};
+    HEK_COEF_SEL, HEK_COEF_DATA, HEK_DC_CFG, HEK_PEER, HEK_DATA_GATE};
   if (index < 0 || index >= (int)(sizeof offsets / sizeof offsets[0])) {
     return -1;
   }
@@ -45,6 +45,7 @@ long long hek_header_reset(int offset)
   case HEK_COEF_SEL: return HEK_COEF_SEL_RESET;
   case HEK_DC_CFG: return HEK_DC_CFG_RESET;
   case HEK_PEER: return HEK_PEER_RESET;
+  case HEK_DATA_GATE: return HEK_DATA_GATE_RESET;
   default: return -1;
   }
 }
@@ -62,7 +63,7 @@ long long hek_header_fields(int offset)
     return HEK_TRAIN_START_MASK | HEK_TRAIN_STOP_MASK | HEK_TRAIN_RETRIES_MASK;
   case HEK_STATUS:
     return HEK_STATUS_PHASE_MASK | HEK_STATUS_RETRIES_LEFT_MASK | HEK_STATUS_CAUSE_MASK |
-           HEK_STATUS_LINK_MASK;
+           HEK_STATUS_LINK_MASK | HEK_STATUS_GATE_EXPIRED_MASK;
   case HEK_IRQ_STATUS:
   case HEK_IRQ_ENABLE: return HEK_IRQ_ALL_MASK;
   case HEK_TDR: return HEK_TDR_LAG_MASK | HEK_TDR_AMPLITUDE_MASK;
@@ -91,6 +92,7 @@ long long hek_header_fields(int offset)
   case HEK_DC_CFG: return HEK_DC_CFG_DC_SHIFT_MASK;
   case HEK_PEER:
     return HEK_PEER_BLOCKS_MASK | HEK_PEER_TIMEOUT_MASK | HEK_PEER_SLAVE_QUIET_MASK;
+  case HEK_DATA_GATE: return HEK_DATA_GATE_THR_MASK | HEK_DATA_GATE_WINDOWS_MASK;
   default: return 0;
   }
 }

@@ -15,7 +15,7 @@ module tb_hek_regs;
   } access_e;
 
   // register map of the specification
-  localparam int NumRegs = 27;
+  localparam int NumRegs = 28;
   localparam logic [31:0] NoReset = 32'hDEAD_BEEF;
 
   logic [7:0] map_offset[NumRegs];
@@ -38,7 +38,7 @@ module tb_hek_regs;
     define_reg(0, "HEK_ID", 8'h00, AccessRo, 32'hFFFF_FFFF, 32'h4845_4B01);
     define_reg(1, "HEK_CTRL", 8'h04, AccessRw, 32'h0000_F71F, 32'h0000_3100);
     define_reg(2, "HEK_TRAIN", 8'h08, AccessRw, 32'h0000_0033, 32'h0000_0030);
-    define_reg(3, "HEK_STATUS", 8'h0C, AccessRo, 32'h0001_073F, NoReset);
+    define_reg(3, "HEK_STATUS", 8'h0C, AccessRo, 32'h0003_073F, NoReset);
     define_reg(4, "HEK_IRQ_STATUS", 8'h10, AccessW1c, 32'h0000_00FF, 32'h0000_0000);
     define_reg(5, "HEK_IRQ_ENABLE", 8'h14, AccessRw, 32'h0000_00FF, 32'h0000_0000);
     define_reg(6, "HEK_TDR", 8'h18, AccessRo, 32'hFFFF_F0FF, NoReset);
@@ -62,6 +62,7 @@ module tb_hek_regs;
     define_reg(24, "HEK_COEF_DATA", 8'h60, AccessRo, 32'h800F_FFFF, NoReset);
     define_reg(25, "HEK_DC_CFG", 8'h64, AccessRw, 32'h0000_000F, 32'h0000_000E);
     define_reg(26, "HEK_PEER", 8'h68, AccessRw, 32'h00FF_F3FF, 32'h0020_4224);
+    define_reg(27, "HEK_DATA_GATE", 8'h6C, AccessRw, 32'h00FF_FFFF, 32'h0080_01B7);
   endtask
 
   // START and STOP of HEK_TRAIN and all of HEK_STEP are write-only and read 0
@@ -263,6 +264,7 @@ module tb_hek_regs;
         value[5:4]  = train_status.retries_left;
         value[10:8] = train_status.cause;
         value[16]   = train_status.phase == PhData;
+        value[17]   = train_status.gate_expired;
       end
       8'h10:   value[7:0] = irq_expected;
       8'h18: begin
@@ -354,6 +356,10 @@ module tb_hek_regs;
         word[15:12] = cfg.peer_timeout;
         word[23:16] = cfg.slave_quiet;
       end
+      8'h6C: begin
+        word[15:0]  = cfg.gate_thr;
+        word[23:16] = cfg.gate_windows;
+      end
       default: word = '0;
     endcase
     return word;
@@ -414,6 +420,7 @@ module tb_hek_regs;
     train_status.phase = hek_phase_e'($urandom_range(0, 9));
     train_status.retries_left = 2'($urandom());
     train_status.cause = hek_cause_e'($urandom_range(0, 7));
+    train_status.gate_expired = 1'($urandom());
     ec_status.tdr_lag = 8'($urandom());
     ec_status.tdr_amplitude = 20'($urandom());
     agc_code = 6'($urandom());
@@ -467,7 +474,7 @@ module tb_hek_regs;
   task automatic test_unmapped();
     logic [31:0] data;
     clear_pulse_counts();
-    for (int address = 32'h6C; address <= 32'hFF; address++) begin
+    for (int address = 32'h70; address <= 32'hFF; address++) begin
       if (address % 4 == 0 || address % 7 == 0) begin
         read_word(8'(address), data, 1'b1);
         expect_equal($sformatf("read data of unmapped 0x%02h", address), data, 0);
@@ -516,6 +523,21 @@ module tb_hek_regs;
                    32'(values[v][23:16]));
     end
     check_all("after HEK_PEER writes");
+  endtask
+
+  // HEK_DATA_GATE is live in the same way
+  task automatic test_data_gate_live();
+    logic [31:0] values[3];
+    values = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA53C_0457};
+    foreach (values[v]) begin
+      write_word(8'h6C, values[v], 1'b0);
+      reference_write(8'h6C, values[v]);
+      expect_equal($sformatf("GATE_THR live after 0x%08h", values[v]), 32'(cfg.gate_thr),
+                   32'(values[v][15:0]));
+      expect_equal($sformatf("GATE_WINDOWS live after 0x%08h", values[v]), 32'(cfg.gate_windows),
+                   32'(values[v][23:16]));
+    end
+    check_all("after HEK_DATA_GATE writes");
   endtask
 
   task automatic test_commands();
@@ -883,6 +905,7 @@ module tb_hek_regs;
     test_status_inputs();
     test_unmapped();
     test_peer_live();
+    test_data_gate_live();
     test_commands();
     test_interrupts();
     test_clear_collision();
