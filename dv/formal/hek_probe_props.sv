@@ -25,7 +25,8 @@ module hek_probe_props
     input logic                         energy_pending_q,
     input logic                         energy_over_q,
     input logic        [           6:0] backoff_mask,
-    input logic                         spacing_pending_q
+    input logic                         spacing_pending_q,
+    input logic                         gate_wait_q
 );
 
   localparam logic [SlotIndexWidth-1:0] LastProbeSlot = SlotIndexWidth'(LeadInSlots - 1);
@@ -258,7 +259,24 @@ module hek_probe_props
   assign quiet_bound = phase != PhQuiet || ctl_o.role || slots <= timeout_slots(
       cfg_i.quiet_timeout
   );
-  assign converge_bound = phase != PhConverge || slots <= timeout_slots(cfg_i.conv_timeout);
+  // The MSE gate's wait holds the timeout off, and the slot after a wait ends can
+  // still be CONVERGE past it.
+  logic gate_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_held_q <= 1'b0;
+    end else if (adc_strobe_i && slot_o.phase) begin
+      gate_held_q <= gate_wait_q;
+    end
+  end
+
+  assign converge_bound = phase != PhConverge || gate_wait_q || gate_held_q
+      || slots <= timeout_slots(cfg_i.conv_timeout);
+
+  // a wait counts at most 254 window ends, because GATE_WINDOWS ends it at 255
+  logic gate_wait_bound;
+  assign gate_wait_bound = !gate_wait_q || count_q < CountWidth'(255);
 
   // LOAD runs L + 28 slots up to the clip check, settles for 2^SETTLE_EXP slots and
   // then measures 16 blocks, the last one deciding in the slot after its last pair.
@@ -450,9 +468,11 @@ module hek_probe_props
       || SlotsWidth'(timer_q) + 1'b1 == slots);
   f_quiet_fresh :
   assert property (@(posedge clk_i) !rst_ni || phase != PhQuiet || !quiet_fresh_q || slots == '0);
+  // a wait of the MSE gate can take CONVERGE past the point where the timer saturates
   f_converge_timer :
   assert property (@(posedge clk_i)
-      !rst_ni || phase != PhConverge || SlotsWidth'(timer_q) == slots);
+      !rst_ni || phase != PhConverge || SlotsWidth'(timer_q) == slots
+      || (&timer_q && slots > SlotsWidth'(timer_q)));
 
   f_probe_bound :
   assert property (@(posedge clk_i) !rst_ni || probe_bound);
@@ -462,6 +482,10 @@ module hek_probe_props
   assert property (@(posedge clk_i) !rst_ni || quiet_bound);
   f_converge_bound :
   assert property (@(posedge clk_i) !rst_ni || converge_bound);
+  f_gate_wait_in_converge :
+  assert property (@(posedge clk_i) !rst_ni || !gate_wait_q || phase == PhConverge);
+  f_gate_wait_bound :
+  assert property (@(posedge clk_i) !rst_ni || gate_wait_bound);
 
   // LOAD and HOLD, which wait on block results
   f_energy_pending :
@@ -571,6 +595,8 @@ module hek_probe_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> quiet_bound);
   p_converge_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> converge_bound);
+  p_gate_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_wait_bound);
   p_load_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled |-> load_bound);
   p_backoff_bound :
@@ -611,5 +637,6 @@ bind hek_probe hek_probe_props u_probe_props (
     .energy_pending_q (energy_pending_q),
     .energy_over_q    (energy_over_q),
     .backoff_mask     (backoff_mask),
-    .spacing_pending_q(spacing_pending_q)
+    .spacing_pending_q(spacing_pending_q),
+    .gate_wait_q      (gate_wait_q)
 );
