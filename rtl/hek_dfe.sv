@@ -600,7 +600,6 @@ module hek_dfe
   assign eq_status_o.data = data_q;
   assign eq_status_o.good = (mse_q < MseWidth'(cfg_i.data_thr)) && act_active_q && past_hold_q;
   assign eq_status_o.loss = (mse_q > MseWidth'(cfg_i.loss_thr)) || (window_end_q && !act_active_q);
-  assign eq_status_o.gate = mse_q < MseWidth'(cfg_i.gate_thr);
   assign eq_status_o.window_end = window_end_q;
 
   // Coefficient readback

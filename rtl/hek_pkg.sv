@@ -180,14 +180,13 @@ package hek_pkg;
     logic signed [SlicerWidth-1:0] err;
   } hek_slicer_t;
 
-  // per-symbol equalizer status, from hek_dfe to hek_probe; gate is mse below GATE_THR
-  // and window_end marks the last symbol of an activity window
+  // per-symbol equalizer status, from hek_dfe to hek_probe; window_end marks the last
+  // symbol of an activity window
   typedef struct packed {
     logic valid;
     logic data;
     logic good;
     logic loss;
-    logic gate;
     logic window_end;
   } hek_eq_status_t;
 

@@ -7,23 +7,24 @@
 module hek_probe
   import hek_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    adc_strobe_i,
-    input  hek_cfg_t                cfg_i,
-    input  hek_cmd_t                cmd_i,
-    input  hek_energy_t             energy_i,
-    input  hek_ec_status_t          ec_status_i,
-    input  hek_eq_status_t          eq_status_i,
-    input  logic              [1:0] pcs_tx_symbol_i,
-    output hek_slot_t               slot_o,
-    output hek_ctl_t                ctl_o,
-    output hek_tx_t                 tx_o,
-    output logic                    dac_strobe_o,
-    output logic              [1:0] dac_symbol_o,
-    output logic                    pcs_tx_req_o,
-    output hek_train_status_t       status_o,
-    output hek_irq_t                events_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             adc_strobe_i,
+    input  hek_cfg_t                         cfg_i,
+    input  hek_cmd_t                         cmd_i,
+    input  hek_energy_t                      energy_i,
+    input  hek_ec_status_t                   ec_status_i,
+    input  hek_eq_status_t                   eq_status_i,
+    input  logic              [MseWidth-1:0] mse_i,
+    input  logic              [         1:0] pcs_tx_symbol_i,
+    output hek_slot_t                        slot_o,
+    output hek_ctl_t                         ctl_o,
+    output hek_tx_t                          tx_o,
+    output logic                             dac_strobe_o,
+    output logic              [         1:0] dac_symbol_o,
+    output logic                             pcs_tx_req_o,
+    output hek_train_status_t                status_o,
+    output hek_irq_t                         events_o
 );
 
   `include "hek_assert.svh"
@@ -315,7 +316,9 @@ module hek_probe
   assign eq_flag = (phase_q == PhConverge) ? eq_status_i.good : eq_status_i.loss;
   assign eq_now = eq_relevant || eq_pending_q;
   assign eq_flag_now = eq_pending_q ? eq_flag_q : eq_flag;
-  assign eq_gate_now = eq_pending_q ? eq_gate_q : eq_status_i.gate;
+  // The MSE gate's compare sits here rather than beside the estimate, where it loaded
+  // the DFE's thinnest path.
+  assign eq_gate_now = eq_pending_q ? eq_gate_q : (mse_i < MseWidth'(cfg_i.gate_thr));
   assign eq_window_now = eq_pending_q ? eq_window_q : eq_status_i.window_end;
 
   always_comb begin
@@ -890,17 +893,24 @@ module hek_probe
               slave_phase && (slave_q == SlaveArmed) |-> count_q < ArmedCountBound)
 
   // MSE gate
+  logic good_counted;
+  logic data_entry;
+  logic start_applied;
+  assign good_counted = eq_now && eq_flag_now && hold_reached;
+  assign data_entry = (phase_q == PhConverge) && (phase_d == PhData);
+  assign start_applied = cmd_apply && !cmd_stop_now;
+
   `HEK_ASSERT(a_gate_wait_in_converge, gate_wait_q |-> phase_q == PhConverge)
-  `HEK_ASSERT(a_gate_wait_after_count, !gate_wait_q && gate_wait_d |-> eq_now && eq_flag_now
-              && hold_reached && !eq_gate_now && !gate_bound_out && (phase_d == PhConverge))
-  `HEK_ASSERT(a_gate_holds_timeout, slot_end && gate_wait_q && !cmd_apply && !spacing_now
-              |-> !attempt_failed)
-  `HEK_ASSERT(a_data_through_gate, slot_end && (phase_q == PhConverge) && (phase_d == PhData)
-              |-> eq_now && eq_flag_now && (eq_gate_now || gate_bound_out))
-  `HEK_ASSERT(a_gate_expired_on_entry, gate_expired_d && !gate_expired_q |-> (phase_q == PhConverge)
-              && (phase_d == PhData) && !eq_gate_now)
-  `HEK_ASSERT(a_gate_expired_cleared, gate_expired_q && !gate_expired_d |-> (cmd_apply && !cmd_stop_now)
-              || ((phase_q == PhConverge) && (phase_d == PhData)))
+  `HEK_ASSERT(a_gate_wait_after_count,
+              !gate_wait_q && gate_wait_d |-> good_counted && !eq_gate_now && !gate_bound_out)
+  `HEK_ASSERT(a_gate_holds_timeout,
+              slot_end && gate_wait_q && !cmd_apply && !spacing_now |-> !attempt_failed)
+  `HEK_ASSERT(a_data_through_gate,
+              data_entry |-> eq_now && eq_flag_now && (eq_gate_now || gate_bound_out))
+  `HEK_ASSERT(a_gate_expired_on_entry,
+              gate_expired_d && !gate_expired_q |-> data_entry && !eq_gate_now)
+  `HEK_ASSERT(a_gate_expired_cleared,
+              gate_expired_q && !gate_expired_d |-> start_applied || data_entry)
   `HEK_COVER(c_gate_wait, !gate_wait_q && gate_wait_d)
   `HEK_COVER(c_gate_passed, gate_wait_q && (phase_d == PhData) && eq_gate_now)
   `HEK_COVER(c_gate_bound_out, gate_wait_q && (phase_d == PhData) && !eq_gate_now)

@@ -86,6 +86,7 @@ hek_cfg_t cfg;
       .energy_i       (energy),
       .ec_status_i    (ec_status),
       .eq_status_i    (eq_status),
+      .mse_i          (mse),
       .pcs_tx_symbol_i(pcs_tx_symbol_i),
       .slot_o         (slot),
       .ctl_o          (ctl),

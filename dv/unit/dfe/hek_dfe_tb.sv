@@ -97,7 +97,6 @@ module hek_dfe_tb;
     int err;
     bit good;
     bit loss;
-    bit gate;
     bit window_end;
     int mse;
   } symbol_t;
@@ -185,8 +184,7 @@ module hek_dfe_tb;
       return sum;
     endfunction
 
-    function symbol_t symbol(int z, update_cfg_t ucfg, int act_min, int data_thr, int loss_thr,
-                             int gate_thr);
+    function symbol_t symbol(int z, update_cfg_t ucfg, int act_min, int data_thr, int loss_thr);
       symbol_t s;
       longint full = 16 * longint'(z) - feedback();
       int e;
@@ -216,7 +214,6 @@ module hek_dfe_tb;
       end
       last_held_low = (mse < data_thr) && act_active && age == hold_symbols() - 1;
       s.loss = (mse > loss_thr) || (window_end && !act_active);
-      s.gate = mse < gate_thr;
       s.window_end = window_end;
       if (slave && age >= 2 && age - 2 < SlaveHold && err_of[age-2] != 0) held++;
       apply_update(b, age - 2);
@@ -320,8 +317,7 @@ module hek_dfe_tb;
     // the FFE has finished the pass of this symbol and counts it
     ffe_age = GearAgeWidth'(model.age + 1);
     x.cycle = cyc + 1;
-    x.s = model.symbol(z, ucfg, int'(cfg.act_min), int'(cfg.data_thr), int'(cfg.loss_thr),
-                       int'(cfg.gate_thr));
+    x.s = model.symbol(z, ucfg, int'(cfg.act_min), int'(cfg.data_thr), int'(cfg.loss_thr));
     x.data = data_pairs;
     slicer_expect.push_back(x);
     if (slot_starts.size() > 0 && slot_starts[0] > cyc) begin
@@ -381,18 +377,16 @@ module hek_dfe_tb;
       x = status_expect.pop_front();
       check(
           eq_status.good == x.s.good && eq_status.loss == x.s.loss && eq_status.data == x.data &&
-            eq_status.gate == x.s.gate && eq_status.window_end == x.s.window_end &&
+            eq_status.window_end == x.s.window_end &&
             int'(mse) == x.s.mse,
           $sformatf(
-          "status good %0b loss %0b gate %0b window end %0b mse %0d, expected %0b %0b %0b %0b %0d",
+          "status good %0b loss %0b window end %0b mse %0d, expected %0b %0b %0b %0d",
           eq_status.good,
           eq_status.loss,
-          eq_status.gate,
           eq_status.window_end,
           mse,
           x.s.good,
           x.s.loss,
-          x.s.gate,
           x.s.window_end,
           x.s.mse
           ));
@@ -653,7 +647,6 @@ module hek_dfe_tb;
       cfg_next.dfe_gears.g2 = 8'(rand_range(0, 8));
       cfg_next.act_min = 8'(rand_range(0, 255));
       cfg_next.data_thr = 16'(rand_range(0, 65535));
-      cfg_next.gate_thr = 16'(rand_range(0, 65535));
       cfg_next.loss_thr = 16'(rand_range(0, 65535));
       role_next = round == 2;
       converge_start();

@@ -36,6 +36,7 @@ module hek_probe_tb;
   hek_energy_t energy;
   hek_ec_status_t ec_status;
   hek_eq_status_t eq_status;
+  logic [MseWidth-1:0] mse;
   logic [1:0] pcs_sym;
   hek_slot_t slot;
   hek_ctl_t ctl;
@@ -55,6 +56,7 @@ module hek_probe_tb;
       .energy_i       (energy),
       .ec_status_i    (ec_status),
       .eq_status_i    (eq_status),
+      .mse_i          (mse),
       .pcs_tx_symbol_i(pcs_sym),
       .slot_o         (slot),
       .ctl_o          (ctl),
@@ -191,6 +193,7 @@ module hek_probe_tb;
   bit eq_due;
   longint eq_cycle;
   hek_eq_status_t eq_next;
+  bit eq_gate_next;
   longint converge_slot;
   longint data_slot;
 
@@ -265,6 +268,13 @@ module hek_probe_tb;
     end while ((last_gap >= 4) && (last_gap <= 6) &&
                ((gap + last_gap < 9) || (gap + last_gap > 11)));
     return gap;
+  endfunction
+
+  // a separate generator, so that the other stand-ins draw as before
+  function automatic logic [MseWidth-1:0] mse_for_gate(bit below);
+    longint thr = longint'(cfg.gate_thr);
+    if (below && thr > 0) return MseWidth'(longint'($urandom()) % thr);
+    return MseWidth'(thr + longint'($urandom()) % ((longint'(1) << MseWidth) - thr));
   endfunction
 
   function automatic logic [1:0] draw_pcs();
@@ -543,7 +553,7 @@ module hek_probe_tb;
         eq_cycle = 1 + int'(tb_slot % 8);
         eq_next.valid = 1'b1;
         eq_next.data = (pair_phase == PhData);
-        eq_next.gate = (m - converge_slot) >= eq_gate_from;
+        eq_gate_next = (m - converge_slot) >= eq_gate_from;
         eq_next.window_end = ((m - converge_slot) % 256) == 255;
         if (pair_phase == PhConverge) begin
           eq_next.good = !eq_all_bad && (m - converge_slot != eq_bad_index);
@@ -562,9 +572,12 @@ module hek_probe_tb;
       energy <= energy_value(energy_block);
       energy_due = 1'b0;
     end
+    // the estimate is random outside the status cycle, and on the right side of GATE_THR in it
     eq_status <= '0;
+    mse <= MseWidth'($urandom());
     if (eq_due && !slot_end_now && (next_scyc == eq_cycle)) begin
       eq_status <= eq_next;
+      mse <= mse_for_gate(eq_gate_next);
       eq_due = 1'b0;
     end
     ec_status <= '0;
