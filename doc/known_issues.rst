@@ -60,17 +60,19 @@ Weaknesses
 - The unit testbenches were written by the designers of their units from the
   specification. Their expected values are independent code, but not an
   independent reading. The top-level tests and the reference model are.
-- The cell area is 94.2% of the limit by ``make synth`` (94,192 NAND2), against the
+- The cell area is 94.2% of the limit by ``make synth`` (94,246 NAND2), against the
   plan's estimate of about 87.6%.
 - Synthesis aims at 85% of the period. At the full period it gives spare time back
   for area until its own layout estimate is just met, and the slack with ideal
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
-- With ideal clocks the slack of ``make synth`` is +0.51 ns. The thinnest paths are
+- With ideal clocks the slack of ``make synth`` is +0.52 ns. The thinnest paths are
   the load constant in ``hek_ecctl`` (from the phase select through the ten-term
   sum into ``load_q``), which measured +0.24 to +0.77 ns over several runs, and the
   DFE's MSE (+0.11 to +0.82 ns), against about +1.3 ns for the lane ALU paths. They
-  move with small changes to the RTL elsewhere, so they are the next ones to
-  restructure.
+  move with small changes to the RTL elsewhere. The MSE gate's compare with
+  ``GATE_THR`` first sat in ``hek_dfe`` beside the estimate, and the MSE path then
+  had -0.11 ns, so the compare sits in ``hek_probe``. These paths are the next
+  ones to restructure.
 - The layout carries about 7,100 hold delay cells, because the clock uncertainty of
   0.2 ns in the constraints also applies to hold. The constraint was not changed.
 - The master enters DATA far from converged. Over the first 2,000 DATA symbols of

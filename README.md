@@ -74,8 +74,8 @@ register defaults unless the test sets a field. The cable models are those of
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | 94,192 NAND2 (94.2%) | `make synth` |
-| setup slack at 75 MHz, slow corner, before layout | not negative | +0.51 ns with ideal clocks and wires by fan-out, +2.05 ns by the synthesis estimate | `make synth` |
+| cell area | at most 100,000 NAND2 | 94,246 NAND2 (94.2%) | `make synth` |
+| setup slack at 75 MHz, slow corner, before layout | not negative | +0.52 ns with ideal clocks and wires by fan-out, +2.01 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 72.5 (72.5, 72.6), c300_stub 77.7 (75.4, 78.0), short 69.3 (70.3, 70.6), c_tail 64.5 (64.2, 64.6), c1000_open 23.3 dB | `make test TEST=probe_init CABLE=... SEED=...` |
 | ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.3 (59.4, 60.3), c300_stub 60.6 (59.4, 60.7), short 56.8 (56.6, 56.9), c_tail 55.7 (55.9, 55.3) dB, c1000_open not reached | `make test TEST=probe_init CABLE=... SEED=...` |
