@@ -28,6 +28,14 @@ and reports them without failing.
        39.6 dB. The cable table itself stops at 128 symbols, so part of the open
        line's echo is missing from it. The channel was not changed to meet the
        target.
+   * - every top-level test that waits on the MSE gate before DATA
+     - The RTL enters DATA through the MSE gate and the reference model does not
+       have the gate yet, so the per-symbol comparison fails at the first DATA
+       entry that the gate delays, and the test stops there. ``link`` and
+       ``link2`` on c1000 at +100 ppm with seed 3 and ``order_together`` on c1000
+       at +100 ppm with seed 1 fail this way at the slave's DATA entry. The
+       figures of the measured results that depend on the time of DATA entry
+       were taken before the gate.
 
 Features not built yet
 ----------------------
@@ -75,21 +83,38 @@ Weaknesses
   ones to restructure.
 - The layout carries about 7,100 hold delay cells, because the clock uncertainty of
   0.2 ns in the constraints also applies to hold. The constraint was not changed.
-- The master enters DATA far from converged. Over the first 2,000 DATA symbols of
-  the eight start-order tests on c1000 its slicer SNR was 20.3 to 20.9 dB, against
-  28.8 to 32.8 dB at the slave (``make test TEST=order_together CABLE=c1000
-  PPM=+100 SEED=1``). It reaches 31.3 to 31.8 dB over 200,000 symbols in ``link2``
-  on c1000 at +100 and -100 ppm with seeds 1 to 4.
-- In the link phase sweep on c1000 at +100 and -100 ppm every point reaches DATA
-  with no symbol error, but the master's slicer SNR over the 5,000 symbols after
-  DATA entry is as low as 19.7 dB at two of the sixteen points (far-end phases
-  about 0.73 and 0.23), against 29.3 to 30.7 dB at the slave. The sweep has no SNR
-  target.
+- Before the MSE gate the master entered DATA far from converged. Over the first
+  2,000 DATA symbols of the eight start-order tests on c1000 its slicer SNR was
+  20.3 to 20.9 dB, against 28.8 to 32.8 dB at the slave (``make test
+  TEST=order_together CABLE=c1000 PPM=+100 SEED=1``), and in the link phase sweep
+  on c1000 at +100 and -100 ppm it was as low as 19.7 dB over the 5,000 symbols
+  after DATA entry at two of the sixteen points. With the gate, and with the
+  testbench's ``+KEEP_GOING=1`` to run on past the model mismatch, these RTL
+  figures were read:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - test (c1000, +100 ppm)
+       - master
+       - slave
+     * - ``order_together``, seed 1, first 2,000 DATA symbols
+       - 25.7 dB, DATA 62,058 symbols after its probe
+       - 30.9 dB, DATA 7,416 symbols after its probe
+     * - ``link2``, seed 3, 200,000 symbols, no symbol errors
+       - 33.7 dB, DATA 60,103 symbols after its probe
+       - 30.4 dB, DATA 9,311 symbols after its probe
+     * - ``link``, seed 3, 200,073 symbols, no symbol errors
+       -
+       - 30.1 dB, DATA 7,422 symbols after its probe
+
+  The sweep and the other start orders were not run with the gate.
 - ``make twin-master`` runs one seed at 0 ppm. With the MSE gate at its defaults
   its lowest rows over the first 2,000 DATA symbols are c1000 at far-end phases
   0.375 and 0.875 (24.9 and 25.6 dB), and the longest wait of the gate is 11,165
-  symbols, at 0.875. Without the gate the same sweep gave 18.4 to 20.8 dB at three
-  c1000 points.
+  symbols, at 0.875. With the gate passed at once (``make twin-master
+  TWIN_GATE=0xFFFF``) the same sweep gave 18.4 to 20.8 dB at three c1000 points,
+  which that target now fails.
 - In the echo-tail study (``make twin-tail``) HOLD on c1000_open ends on the
   design's own leftover echo (about 1,930 LSB^2 against a ``RESID_THR`` of 64)
   rather than on the far end, because the study switches the residual check off
