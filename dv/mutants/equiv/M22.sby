@@ -10,10 +10,10 @@ smtbmc yices
 !python3 dv/mutants/mutate.py apply M22 mutant
 read_slang -D SYNTHESIS -I rtl rtl/hek_pkg.sv rtl/hek_probe.sv --top hek_probe
 rename hek_probe hek_probe_gold
-expose hek_probe_gold/w:strobe_phase_q hek_probe_gold/w:slot_start_q hek_probe_gold/w:slot_cycle_q hek_probe_gold/w:quiet_cycles_q hek_probe_gold/w:gap_armed_q hek_probe_gold/w:pair_armed_q hek_probe_gold/w:spacing_pending_q hek_probe_gold/w:cmd_pending_q hek_probe_gold/w:cmd_stop_q hek_probe_gold/w:cmd_wait_q hek_probe_gold/w:phase_q hek_probe_gold/w:cause_q hek_probe_gold/w:retries_q hek_probe_gold/w:slot_index_q hek_probe_gold/w:timer_q hek_probe_gold/w:count_q hek_probe_gold/w:quiet_fresh_q hek_probe_gold/w:settling_q hek_probe_gold/w:measuring_q hek_probe_gold/w:restart_slot_q hek_probe_gold/w:conv_latency_q hek_probe_gold/w:role_q hek_probe_gold/w:energy_pending_q hek_probe_gold/w:energy_over_q hek_probe_gold/w:eq_pending_q hek_probe_gold/w:eq_flag_q hek_probe_gold/w:attempt_start_q hek_probe_gold/w:converge_start_q hek_probe_gold/w:energy_restart_q hek_probe_gold/w:events_q hek_probe_gold/w:pn_q hek_probe_gold/w:backoff_q hek_probe_gold/w:pcs_tx_req_q hek_probe_gold/w:dac_strobe_q hek_probe_gold/w:dac_symbol_q
+expose hek_probe_gold/w:strobe_phase_q hek_probe_gold/w:slot_start_q hek_probe_gold/w:slot_cycle_q hek_probe_gold/w:quiet_cycles_q hek_probe_gold/w:gap_armed_q hek_probe_gold/w:pair_armed_q hek_probe_gold/w:spacing_pending_q hek_probe_gold/w:cmd_pending_q hek_probe_gold/w:cmd_stop_q hek_probe_gold/w:cmd_wait_q hek_probe_gold/w:phase_q hek_probe_gold/w:cause_q hek_probe_gold/w:retries_q hek_probe_gold/w:slot_index_q hek_probe_gold/w:timer_q hek_probe_gold/w:count_q hek_probe_gold/w:quiet_fresh_q hek_probe_gold/w:settling_q hek_probe_gold/w:measuring_q hek_probe_gold/w:restart_slot_q hek_probe_gold/w:conv_latency_q hek_probe_gold/w:role_q hek_probe_gold/w:energy_pending_q hek_probe_gold/w:energy_over_q hek_probe_gold/w:eq_pending_q hek_probe_gold/w:eq_flag_q hek_probe_gold/w:eq_gate_q hek_probe_gold/w:eq_window_q hek_probe_gold/w:gate_wait_q hek_probe_gold/w:gate_expired_q hek_probe_gold/w:attempt_start_q hek_probe_gold/w:converge_start_q hek_probe_gold/w:energy_restart_q hek_probe_gold/w:events_q hek_probe_gold/w:pn_q hek_probe_gold/w:backoff_q hek_probe_gold/w:pcs_tx_req_q hek_probe_gold/w:dac_strobe_q hek_probe_gold/w:dac_symbol_q
 read_slang -D SYNTHESIS -I mutant mutant/hek_pkg.sv mutant/hek_probe.sv --top hek_probe
 rename hek_probe hek_probe_gate
-expose hek_probe_gate/w:strobe_phase_q hek_probe_gate/w:slot_start_q hek_probe_gate/w:slot_cycle_q hek_probe_gate/w:quiet_cycles_q hek_probe_gate/w:gap_armed_q hek_probe_gate/w:pair_armed_q hek_probe_gate/w:spacing_pending_q hek_probe_gate/w:cmd_pending_q hek_probe_gate/w:cmd_stop_q hek_probe_gate/w:cmd_wait_q hek_probe_gate/w:phase_q hek_probe_gate/w:cause_q hek_probe_gate/w:retries_q hek_probe_gate/w:slot_index_q hek_probe_gate/w:timer_q hek_probe_gate/w:count_q hek_probe_gate/w:quiet_fresh_q hek_probe_gate/w:settling_q hek_probe_gate/w:measuring_q hek_probe_gate/w:restart_slot_q hek_probe_gate/w:conv_latency_q hek_probe_gate/w:role_q hek_probe_gate/w:energy_pending_q hek_probe_gate/w:energy_over_q hek_probe_gate/w:eq_pending_q hek_probe_gate/w:eq_flag_q hek_probe_gate/w:attempt_start_q hek_probe_gate/w:converge_start_q hek_probe_gate/w:energy_restart_q hek_probe_gate/w:events_q hek_probe_gate/w:pn_q hek_probe_gate/w:backoff_q hek_probe_gate/w:pcs_tx_req_q hek_probe_gate/w:dac_strobe_q hek_probe_gate/w:dac_symbol_q
+expose hek_probe_gate/w:strobe_phase_q hek_probe_gate/w:slot_start_q hek_probe_gate/w:slot_cycle_q hek_probe_gate/w:quiet_cycles_q hek_probe_gate/w:gap_armed_q hek_probe_gate/w:pair_armed_q hek_probe_gate/w:spacing_pending_q hek_probe_gate/w:cmd_pending_q hek_probe_gate/w:cmd_stop_q hek_probe_gate/w:cmd_wait_q hek_probe_gate/w:phase_q hek_probe_gate/w:cause_q hek_probe_gate/w:retries_q hek_probe_gate/w:slot_index_q hek_probe_gate/w:timer_q hek_probe_gate/w:count_q hek_probe_gate/w:quiet_fresh_q hek_probe_gate/w:settling_q hek_probe_gate/w:measuring_q hek_probe_gate/w:restart_slot_q hek_probe_gate/w:conv_latency_q hek_probe_gate/w:role_q hek_probe_gate/w:energy_pending_q hek_probe_gate/w:energy_over_q hek_probe_gate/w:eq_pending_q hek_probe_gate/w:eq_flag_q hek_probe_gate/w:eq_gate_q hek_probe_gate/w:eq_window_q hek_probe_gate/w:gate_wait_q hek_probe_gate/w:gate_expired_q hek_probe_gate/w:attempt_start_q hek_probe_gate/w:converge_start_q hek_probe_gate/w:energy_restart_q hek_probe_gate/w:events_q hek_probe_gate/w:pn_q hek_probe_gate/w:backoff_q hek_probe_gate/w:pcs_tx_req_q hek_probe_gate/w:dac_strobe_q hek_probe_gate/w:dac_symbol_q
 read_slang -D SYNTHESIS -I rtl rtl/hek_pkg.sv hek_probe_equiv.sv --top hek_probe_equiv
 prep -flatten -top hek_probe_equiv
 memory_map
@@ -39,6 +39,7 @@ module hek_probe_equiv
     input hek_energy_t energy_i,
     input hek_ec_status_t ec_status_i,
     input hek_eq_status_t eq_status_i,
+    input logic [MseWidth-1:0] mse_i,
     input logic [1:0] pcs_tx_symbol_i
 );
 
@@ -69,6 +70,10 @@ module hek_probe_equiv
     logic energy_pending;
     logic energy_over;
     logic eq_pending;
+    logic eq_gate;
+    logic eq_window;
+    logic gate_wait;
+    logic gate_expired;
     logic attempt_start;
     logic converge_start;
     logic energy_restart;
@@ -108,6 +113,7 @@ module hek_probe_equiv
       .energy_i(energy_i),
       .ec_status_i(ec_status_i),
       .eq_status_i(eq_status_i),
+      .mse_i(mse_i),
       .pcs_tx_symbol_i(pcs_tx_symbol_i),
       .slot_o(gold.slot),
       .ctl_o(gold.ctl),
@@ -143,6 +149,10 @@ module hek_probe_equiv
       .energy_over_q(gold_state.energy_over),
       .eq_pending_q(gold_state.eq_pending),
       .eq_flag_q(gold_flag),
+      .eq_gate_q(gold_state.eq_gate),
+      .eq_window_q(gold_state.eq_window),
+      .gate_wait_q(gold_state.gate_wait),
+      .gate_expired_q(gold_state.gate_expired),
       .attempt_start_q(gold_state.attempt_start),
       .converge_start_q(gold_state.converge_start),
       .energy_restart_q(gold_state.energy_restart),
@@ -163,6 +173,7 @@ module hek_probe_equiv
       .energy_i(energy_i),
       .ec_status_i(ec_status_i),
       .eq_status_i(eq_status_i),
+      .mse_i(mse_i),
       .pcs_tx_symbol_i(pcs_tx_symbol_i),
       .slot_o(gate.slot),
       .ctl_o(gate.ctl),
@@ -198,6 +209,10 @@ module hek_probe_equiv
       .energy_over_q(gate_state.energy_over),
       .eq_pending_q(gate_state.eq_pending),
       .eq_flag_q(gate_flag),
+      .eq_gate_q(gate_state.eq_gate),
+      .eq_window_q(gate_state.eq_window),
+      .gate_wait_q(gate_state.gate_wait),
+      .gate_expired_q(gate_state.gate_expired),
       .attempt_start_q(gate_state.attempt_start),
       .converge_start_q(gate_state.converge_start),
       .energy_restart_q(gate_state.energy_restart),
