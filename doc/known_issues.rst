@@ -28,6 +28,14 @@ and reports them without failing.
        48.2 dB after 50,000 symbols of LMS with the far end silent. A one-pole fit
        to the table allows 49.3 dB against a white input. The 55 dB target is
        stated with the far end transmitting, which an open line has none of.
+   * - every top-level test that waits on the MSE gate before DATA
+     - The RTL enters DATA through the MSE gate and the reference model does not
+       have the gate yet, so the per-symbol comparison fails at the first DATA
+       entry that the gate delays, and the test stops there. ``link`` and
+       ``link2`` on c1000 at +100 ppm with seed 3 and ``order_together`` on c1000
+       at +100 ppm with seed 1 fail this way at the slave's DATA entry. The
+       figures of the measured results that depend on the time of DATA entry
+       were taken before the gate.
 
 Features not built yet
 ----------------------
@@ -43,6 +51,12 @@ Features not built yet
        did not end within five minutes. The LOAD and HOLD bounds are proved under
        an assumption on the block results of ``hek_rxfront`` (at most one a slot,
        and the next within 64 slots), which is checked in simulation only.
+   * - checks of the MSE gate at the top level
+     - The test ``gate_bound``, which forces the gate's bound to run out, and the
+       22 dB checks at both ends over the first 2,000 DATA symbols and over the run
+       of every ``link``, ``link2`` and sweep test are written with the reference
+       model's gate and are not in the suite yet. Until then the top-level tests
+       compare the RTL's gated DATA entry against a model without the gate.
    * - gate-level tests beyond reset
      - Synthesis drops the slicer fields q, d and data from hek_dfe's port because no
        unit reads them, so the testbench's slicer stream cannot be compared on the
@@ -54,17 +68,19 @@ Weaknesses
 - The unit testbenches were written by the designers of their units from the
   specification. Their expected values are independent code, but not an
   independent reading. The top-level tests and the reference model are.
-- The cell area is 94.2% of the limit by ``make synth`` (94,192 NAND2), against the
+- The cell area is 94.2% of the limit by ``make synth`` (94,246 NAND2), against the
   plan's estimate of about 87.6%.
 - Synthesis aims at 85% of the period. At the full period it gives spare time back
   for area until its own layout estimate is just met, and the slack with ideal
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
-- With ideal clocks the slack of ``make synth`` is +0.51 ns. The thinnest paths are
+- With ideal clocks the slack of ``make synth`` is +0.52 ns. The thinnest paths are
   the load constant in ``hek_ecctl`` (from the phase select through the ten-term
   sum into ``load_q``), which measured +0.24 to +0.77 ns over several runs, and the
   DFE's MSE (+0.11 to +0.82 ns), against about +1.3 ns for the lane ALU paths. They
-  move with small changes to the RTL elsewhere, so they are the next ones to
-  restructure.
+  move with small changes to the RTL elsewhere. The MSE gate's compare with
+  ``GATE_THR`` first sat in ``hek_dfe`` beside the estimate, and the MSE path then
+  had -0.11 ns, so the compare sits in ``hek_probe``. These paths are the next
+  ones to restructure.
 - The layout carries 5,834 hold buffers (43,299 um2, ``make pnr``), and 4,415 of
   them sit on the word-to-word shifts of the lane banks, flop to flop with no
   logic between. Such a path would pass without its buffer. Taking the buffer's
@@ -77,19 +93,38 @@ Weaknesses
   gate, was also tried and made no difference (6,077 buffers, and 147 with the
   smaller margin), because the skew between the gates of a bank is only about
   0.02 ns once the clock tree is built.
-- The master enters DATA far from converged. Over the first 2,000 DATA symbols of
-  the eight start-order tests on c1000 its slicer SNR was 20.3 to 20.9 dB, against
-  28.8 to 32.8 dB at the slave (``make test TEST=order_together CABLE=c1000
-  PPM=+100 SEED=1``). It reaches 31.3 to 31.8 dB over 200,000 symbols in ``link2``
-  on c1000 at +100 and -100 ppm with seeds 1 to 4.
-- In the link phase sweep on c1000 at +100 and -100 ppm every point reaches DATA
-  with no symbol error, but the master's slicer SNR over the 5,000 symbols after
-  DATA entry is as low as 19.7 dB at two of the sixteen points (far-end phases
-  about 0.73 and 0.23), against 29.3 to 30.7 dB at the slave. The sweep has no SNR
-  target.
-- ``make twin-master`` fails on a row without DATA or with symbol errors, but not
-  on a low SNR. Its lowest rows are c1000 at far-end phases 0.375 and 0.875, at
-  26.0 dB, and it runs one seed at 0 ppm.
+- Before the MSE gate the master entered DATA far from converged. Over the first
+  2,000 DATA symbols of the eight start-order tests on c1000 its slicer SNR was
+  20.3 to 20.9 dB, against 28.8 to 32.8 dB at the slave (``make test
+  TEST=order_together CABLE=c1000 PPM=+100 SEED=1``), and in the link phase sweep
+  on c1000 at +100 and -100 ppm it was as low as 19.7 dB over the 5,000 symbols
+  after DATA entry at two of the sixteen points. With the gate, and with the
+  testbench's ``+KEEP_GOING=1`` to run on past the model mismatch, these RTL
+  figures were read:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - test (c1000, +100 ppm)
+       - master
+       - slave
+     * - ``order_together``, seed 1, first 2,000 DATA symbols
+       - 25.7 dB, DATA 62,058 symbols after its probe
+       - 30.9 dB, DATA 7,416 symbols after its probe
+     * - ``link2``, seed 3, 200,000 symbols, no symbol errors
+       - 33.7 dB, DATA 60,103 symbols after its probe
+       - 30.4 dB, DATA 9,311 symbols after its probe
+     * - ``link``, seed 3, 200,073 symbols, no symbol errors
+       -
+       - 30.1 dB, DATA 7,422 symbols after its probe
+
+  The sweep and the other start orders were not run with the gate.
+- ``make twin-master`` runs one seed at 0 ppm. With the MSE gate at its defaults
+  its lowest rows over the first 2,000 DATA symbols are c1000 at far-end phases
+  0.375 and 0.875 (24.9 and 25.6 dB), and the longest wait of the gate is 11,165
+  symbols, at 0.875. With the gate passed at once (``make twin-master
+  TWIN_GATE=0xFFFF``) the same sweep gave 18.4 to 20.8 dB at three c1000 points,
+  which that target now fails.
 - The echo-tail study (``make twin-tail``) switches the residual check off, and
   with the far end silent it raises the channel's noise to -20 dB of the echo for
   HOLD alone, so that a cable without a far end can leave HOLD. The DC loop and

@@ -97,6 +97,7 @@ module hek_dfe_tb;
     int err;
     bit good;
     bit loss;
+    bit window_end;
     int mse;
   } symbol_t;
 
@@ -213,6 +214,7 @@ module hek_dfe_tb;
       end
       last_held_low = (mse < data_thr) && act_active && age == hold_symbols() - 1;
       s.loss = (mse > loss_thr) || (window_end && !act_active);
+      s.window_end = window_end;
       if (slave && age >= 2 && age - 2 < SlaveHold && err_of[age-2] != 0) held++;
       apply_update(b, age - 2);
       age++;
@@ -375,14 +377,17 @@ module hek_dfe_tb;
       x = status_expect.pop_front();
       check(
           eq_status.good == x.s.good && eq_status.loss == x.s.loss && eq_status.data == x.data &&
+            eq_status.window_end == x.s.window_end &&
             int'(mse) == x.s.mse,
           $sformatf(
-          "status good %0b loss %0b mse %0d, expected %0b %0b %0d",
+          "status good %0b loss %0b window end %0b mse %0d, expected %0b %0b %0b %0d",
           eq_status.good,
           eq_status.loss,
+          eq_status.window_end,
           mse,
           x.s.good,
           x.s.loss,
+          x.s.window_end,
           x.s.mse
           ));
     end
