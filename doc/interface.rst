@@ -1083,9 +1083,14 @@ the number of window ends from m0 + 1 to m is at least ``GATE_WINDOWS``, and at 
 itself when ``GATE_WINDOWS`` is 0 at m0. A wait therefore lasts at most
 256 * ``GATE_WINDOWS`` symbols, and a block whose MSE never passes the gate still
 enters DATA on the good-symbol count, so a link never fails on the gate alone.
-``GATE_THR`` and ``GATE_WINDOWS`` are read at every symbol, so a write during a
-wait applies from the next symbol on and the window ends already counted stay
-counted.
+``GATE_THR`` and ``GATE_WINDOWS`` for symbol m are the values in force at the
+phase-1 strobe of pair m, as for ``DATA_THR``, so a write during a wait applies
+from the next symbol on and the window ends already counted stay counted. The
+counter reaches 2^``HOLD_EXP`` when it becomes at least that value, so a
+``HOLD_EXP`` lowered below the running count starts the wait at the next good
+symbol. Once symbol m has decided DATA, the symbols m + 1 and m + 2 change
+nothing: DATA begins at slot m + 3 and ``GATE_EXPIRED`` keeps the value decided
+at m.
 
 For example, take a slave with m_c = 0, ``HOLD_EXP`` = 10 and every symbol good
 from the end of its equalizer hold. The counter reaches 1,024 at m0 = 2,047, which
@@ -1110,8 +1115,9 @@ timeout comes next, and is taken only when no wait was running before that slot
 start. The counter update comes last. A timeout that falls due during a wait is
 therefore taken at the first slot start after a bad symbol ends the wait, unless
 the symbol decided there enters DATA or starts a new wait (possible only with
-``HOLD_EXP`` = 0). A wait always ends in DATA or with a bad symbol, so the hold-off
-cannot keep CONVERGE going for good.
+``HOLD_EXP`` = 0). A wait that starts at the slot start where the timeout falls
+due wins in the same way, and the timeout stays due. A wait always ends in DATA or
+with a bad symbol, so the hold-off cannot keep CONVERGE going for good.
 
 ``GATE_EXPIRED`` in ``HEK_STATUS`` tells firmware how the latest DATA entry came
 about. It is written at every DATA entry, cleared when a START takes effect, and
