@@ -119,6 +119,13 @@ Weaknesses
        - 30.1 dB, DATA 7,422 symbols after its probe
 
   The sweep and the other start orders were not run with the gate.
+- A far end that falls silent while the MSE gate waits lets the gate pass: with
+  every decision 0 the slicer error is small, so the mse falls below ``GATE_THR``
+  within about 66 symbols while the last finished activity window is still
+  active. DATA then begins with ``LINK_UP`` and ends in link loss with
+  ``LINK_DOWN`` when the next window ends inactive. The DATA rule without the
+  gate has the same hole, and the link-loss rule ends it within one activity
+  window, so the gate was left as it is.
 - ``make twin-master`` runs one seed at 0 ppm. With the MSE gate at its defaults
   its lowest rows over the first 2,000 DATA symbols are c1000 at far-end phases
   0.375 and 0.875 (24.9 and 25.6 dB), and the longest wait of the gate is 11,165
