@@ -393,10 +393,14 @@ CONVERGE on it adapts by sign-sign LMS.
 All tail values are signed two's complement. The decay of a value z by the pole
 is
 
-    decay(z) = z - (z >>> A) - (z >>> B)
+    decay(z) = z - ((z + 2^(A-1)) >>> A) - ((z + 2^(B-1)) >>> B)
 
 where the term with B is left out when B is 0, so the pole is
-r = 1 - 2^-A - 2^-B, without its last term in that case.
+r = 1 - 2^-A - 2^-B, without its last term in that case. Both shifts round to
+nearest. With plain shifts the floor would give u a mean drift of about half an
+LSB per shift, and the load constant below would then no longer remove the DC
+offset's share of the gain (a 600 LSB offset left about -64 dB of the echo on
+the short cable). The same decay serves u, its warm start included, and t_p.
 A and B come from the ``POLE`` field through this table, and NORM is
 16,384 * (1 - r^2), which is an integer or is rounded as shown:
 
@@ -504,10 +508,13 @@ once before the lead-in:
 
 These are the last 512 symbols of the period that starts with x[0], so they
 precede x[0] in the cyclic sequence. They follow from ``PN_SEED`` and are sent
-only at the end of CORRELATE, so the block computes them ahead. For the slowest
-poles 512 symbols leave r^512 of the cold start in u (0.05 to 0.37 for poles 12
-to 15). From the next
-slot on, in every slot of the attempt,
+only at the end of CORRELATE, so the block computes them ahead, and u[L + 96]
+must be ready before slot L + 97. The warm start follows the symbols actually
+sent. A ``PN_SEED`` of 0 sends the sequence of state 0x4000 (both give f = 1 and
+then state 1), so its warm start is that of 0x4000. A block that finds x[32255]
+by stepping the generator back from the seed must therefore start from 0x4000
+when the seed is 0, because the all-zero state steps back to itself. From the
+next slot on, in every slot of the attempt,
 
     u[n] = sat24(decay(u[n - 1]) + x[n - 97 - L] * 2^16)
 
@@ -519,7 +526,7 @@ rounded form, Q8.6, is
 
 We start u warm because the window is then cyclic for u, as it is for the taps.
 Started cold, the products of the window's first few hundred pairs with the
-span's own echo bias the gain. With the reset ``PN_SEED`` that bias is 3.5% of
+span's own echo bias the gain. With ``PN_SEED`` 0x7FFF that bias is 3.5% of
 k_p on the open 1,000 m cable and 0.06 to 0.13 LSB on the cables without a tail
 beyond the span, where it costs 21 to 37 dB of initial ERLE (``make twin-tail``,
 rows cold).
@@ -571,9 +578,10 @@ LMS of the tail
 ^^^^^^^^^^^^^^^
 
 Slot s updates the tail when it runs LMS, pair s - 1 is a CONVERGE or DATA pair,
-``EC_FREEZE`` is clear as the slot's first update cycle sees it, and ``TAIL_EN``
-is set. So HOLD pairs, LOAD pairs and the first CONVERGE slot after HOLD update
-nothing. With
+``EC_FREEZE`` is clear in slot cycle 3 of slot s, and ``TAIL_EN`` is set. Slot
+cycle 3 is the first cycle in which both residuals of pair s - 1 are in, and
+``TAIL_STEP`` is taken in the same cycle, one reading for both phases. So HOLD
+pairs, LOAD pairs and the first CONVERGE slot after HOLD update nothing. With
 sigma_p = sgn(res[s-1][p]) * sgn(u[s-1]) and sgn(0) = 0,
 
     k_p = sat24(k_p + sigma_p * 2^(16 - TAIL_STEP))
@@ -581,19 +589,25 @@ sigma_p = sgn(res[s-1][p]) * sgn(u[s-1]) and sgn(0) = 0,
 
 so k_p moves by 2^-``TAIL_STEP`` LSB and t_p by the same step times u[s]. t_p
 then keeps following k_p * u without a product, within the rounding of the
-shifts. ``TAIL_STEP`` is read per update.
+shifts. When the step of k_p saturates (k_p at its 24-bit limit and sigma_p
+pushing further), w_p is t_p[s] for that phase, so t_p does not run away from
+k_p * u. The update lands at the next slot start. If no slot follows (a lost
+strobe or STOP ends the phase first), it lands at the next slot start whenever
+that comes, and until then k_p and t_p read as before.
 
 The loaded gain is already the least-squares one, so the tail's LMS is there to
-follow drift. At the reset step k_p can move by 458 LSB per second. On the
-cables without a tail beyond the span the converged ERLE with the tail stays
-within 0.02 dB of the figure without it (``make twin-tail``).
+follow drift. At the reset step k_p can move by 229 LSB per second. On the
+cables without a tail beyond the span, far end silent, the converged ERLE with
+the tail lies between 0.02 dB below and 0.24 dB above the figure without it
+(``make twin-tail``, ``TAIL_STEP`` 14).
 
 Cut slots and failed attempts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A cut slot from L + 98 (the first product) to L + 32867 leaves k_p undefined
-until slot 0 of the next attempt. A later cut slot makes no update and leaves k_p
-as it is. The attempt ends at the next slot start in either case, so u and t_p
+k_p is 0 from slot 0 of the attempt until the load, so a cut slot before slot
+L + 32867 leaves it at 0. A cut in slot L + 32867 itself leaves k_p undefined
+until slot 0 of the next attempt. A later cut slot makes no update and leaves
+k_p as it is. The attempt ends at the next slot start in either case, so u and t_p
 are not used again. k_p is set to 0 at slot 0 of every attempt, and after a
 failed attempt, STOP or link loss it keeps its value until then. It resets to 0.
 
@@ -615,9 +629,24 @@ opposite. The tail's own share of the PN's mean biases k_p by about
 Worked out from the open 1,000 m cable's table for a white input, each comes to
 about -81 dB of the echo. Noise in the period and the step of K_p leave k_p a few
 thousandths of an LSB off zero on a cable without a tail beyond the span. Over
-the first 256 filter pairs that adds at most -79 dB of the echo with the reset
-``PN_SEED``, and -93 dB with ``PN_SEED`` 0x0089, in the double-precision twin
+the first 256 filter pairs that adds at most -93 dB of the echo with the reset
+``PN_SEED`` (0x0089), and -79 dB with 0x7FFF, in the double-precision twin
 (``make twin-tail``).
+
+Slow poles
+^^^^^^^^^^
+
+``POLE`` 12 to 15 are legal, but they have two limits that the faster poles do
+not. First, the 512 warm steps leave r^512 of the cold start in u, which is 0.05,
+0.14, 0.22 and 0.37 for poles 12 to 15 (0.018 at pole 11). On a cable without a
+tail beyond the span that residue biases k_p as a cold start does, only less.
+Second, the largest partial sum of v over the window grows with 1 / a, so P_p
+saturates partway through the window once the raw DC offset reaches a few
+hundred LSB. With ``PN_SEED`` 0x0089 that happens from 1,127 LSB at pole 12
+down to 466 LSB at pole 15, and with 0x7FFF from 939 down to 352 LSB. A
+saturated P_p leaves a false tail on any cable. The correlation part of k_p also
+saturates at only 1.0 LSB at pole 15. Firmware should keep ``POLE`` at 11 or
+below unless the line is known to need a slower pole and the DC offset is small.
 
 Choice of the tail
 ^^^^^^^^^^^^^^^^^^
@@ -630,13 +659,16 @@ reflection and a second, opposite reflection one round trip later. The reset
 pole 5 (r = 0.9766) is the table's entry nearest that optimum.
 
 The initial ERLE depends on which part of the PN sequence falls into the first
-256 filter pairs, because a one-pole tail misses mostly at low frequencies. With
-the reset ``PN_SEED`` (0x7FFF) those pairs see the start of the sequence after the
-all-ones state, whose long unbalanced runs put the open 1,000 m cable at 43.5 dB
-initial (47.2 to 47.5 dB after 50,000 symbols of LMS, far end silent). With
-``PN_SEED`` 0x0089, the lowest seed whose first 512 symbols have every 32-symbol
-sum within +-8, it reaches 48.0 dB initial and 47.8 to 48.2 dB after LMS. Without
-the tail the same cable reaches 19.8 and 31.8 dB initial with the two seeds.
+256 filter pairs, because a one-pole tail misses mostly at low frequencies. The
+reset ``PN_SEED`` 0x0089 is chosen by a rule, not by its figure: it is the lowest
+seed whose first 512 symbols, taken in aligned 32-symbol blocks, have every
+block sum within +-8. The sequence that follows the load, which the residual
+check and the first filter pairs see, then has no long unbalanced runs. With it
+the open 1,000 m cable reaches 48.0 dB initial and 47.8 to 48.2 dB after 50,000
+symbols of LMS, far end silent. With 0x7FFF those pairs see the start of the
+sequence after the all-ones state, whose long unbalanced runs put the same cable
+at 43.5 dB initial (47.2 to 47.5 dB after LMS). Without the tail it reaches 31.8
+dB initial with 0x0089 and 19.8 dB with 0x7FFF.
 
 ``make twin-tail`` runs the fixed-point tail of this section, the same with u
 started cold, its float twin, the block without a tail and the one-pole bound on
@@ -1311,7 +1343,7 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x58
      - ``HEK_PN_SEED``
      - RW
-     - [14:0] PN_SEED (0x7FFF)
+     - [14:0] PN_SEED (0x0089), taken at QUIET entry
    * - 0x5C
      - ``HEK_COEF_SEL``
      - RW
@@ -1335,7 +1367,7 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x70
      - ``HEK_TAIL``
      - RW
-     - [3:0] POLE (5), [8] TAIL_EN (1), [15:12] TAIL_STEP (14)
+     - [3:0] POLE (5), [8] TAIL_EN (1), [15:12] TAIL_STEP (15)
    * - 0x74
      - ``HEK_TAIL_GAIN``
      - RO
@@ -1344,8 +1376,10 @@ return 0. Unused bits read 0 and ignore writes.
 Every configuration field is live: it applies from the cycle after the write, with
 these exceptions. ``CONV_LATENCY``, ``PN_SEED``, ``ROLE``, ``POLE`` and ``TAIL_EN`` are
 sampled when QUIET is entered and hold for the attempt, because changing them
-mid-attempt would misalign the taps or the tail. The gear fields are read per update, so a gear change applies
-to the next update.
+mid-attempt would misalign the taps or the tail. The gear fields are read per
+update, so a gear change applies to the next update. The tail's LMS takes
+``EC_FREEZE`` and ``TAIL_STEP`` once per slot, in slot cycle 3 (see LMS of the
+tail).
 
 Collisions on one register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
