@@ -130,14 +130,20 @@ mutants:
 	dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
 
 # Studies on the double-precision twin (gcc -O2, no testbench)
-#   make twin-tail JOBS=4      echo tail beyond the span, every cable, three seeds, two PN seeds
+#   make twin-tail JOBS=3      echo tail beyond the span, every cable, three seeds, PN seeds, offset, far end
 #   make twin-master JOBS=2    master-mode far-end phase sweep with the main-tap rule
 #   make twin-timing JOBS=2    Gardner against Mueller-Muller, slave mode, c1000 at +-100 ppm
 TWIN_DIR := $(BUILD)/twin
 TWIN_CFLAGS := -O2 -std=c11 -Wall -Wextra -Isw -Idv/c
 TWIN_LIB := dv/c/hek_channel.c $(wildcard dv/c/hek_model*.c) dv/c/hek_twin.c
 TWIN_SEEDS ?= 7 11 13
-TWIN_PN_SEEDS ?= 0x7FFF 0x0089
+TWIN_PN_SEEDS ?= 0x0089 0x7FFF
+TWIN_SWEEP_PN_SEEDS ?= 0x0000 0x0001 0x0089 0x0253 0x1234 0x2AAA 0x4000 0x5555 0x6B1D 0x7FFF
+TWIN_TAIL_STEP ?= 15
+TWIN_FAR_STEPS ?= 13 14 15
+TWIN_OFFSETS ?= 300 600
+TWIN_TAIL_FAR_CABLES ?= short c_tail c1000 c300_stub
+TWIN_REACH_POLES ?= 6,7 7,0 8,9 8,0 9,10 9,0
 TWIN_CABLES ?= c1000 c300_stub short c_tail c1000_open
 TWIN_FAR_CABLES ?= c_noecho short c300_stub c1000 c_tail
 TWIN_PHASES ?= 0 0.125 0.25 0.375 0.5 0.625 0.75 0.875
@@ -153,39 +159,79 @@ $(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
 
 .PHONY: twin-tail twin-master twin-timing
 # Designs: no tail, the specified tail in fixed point, the same with its unit
-# state started cold at the window, its float twin, and the one-pole
-# least-squares bound from the cable table (best pole, white input).
-# Every cable, channel seed and PN seed, far end silent. A run that does not
-# reach its LMS window, or a row that does not parse, fails the target. The
-# summary holds the tail against the 45 dB target on c1000_open and against
-# a loss of 0.5 dB on the other cables, and prints, not fails.
+# state started cold at the window or with truncating decay shifts, its float
+# twin, and the one-pole least-squares bound from the cable table (best pole,
+# white input). The grid runs every cable, channel seed and PN seed with the
+# far end silent. Then come a PN-seed sweep on c1000_open, a large ADC offset
+# on short and c1000_open, and the far end on (at the table's level, as in
+# probe_init, and 10 dB below the echo) with the tail's LMS at several steps
+# and off. The reach rows are the warm start's residue and the offset that
+# fills P at the slow poles. A run that does not reach its LMS window, or a
+# missing or unparsed row, fails the target. The summary holds the tail
+# against the 45 dB target on c1000_open and against a loss of 0.5 dB on the
+# other cables, and prints, not fails.
 twin-tail: $(TWIN_DIR)/tail_study
-	@$< --header 1
 	@for cable in $(TWIN_CABLES); do for seed in $(TWIN_SEEDS); do \
 	  echo "--cable $$cable --seed $$seed --design bound"; \
 	  for pn in $(TWIN_PN_SEEDS); do for design in off fixed cold float; do \
-	    echo "--cable $$cable --seed $$seed --pn-seed $$pn --design $$design"; \
-	  done; done; done; done | xargs -P $(JOBS) -L 1 $< > $(TWIN_DIR)/tail.rows; \
-	status=$$?; sort -s -k1,1 -k2,2n -k3,3 -k4,4 $(TWIN_DIR)/tail.rows; \
-	awk -v cables='$(TWIN_CABLES)' -v seeds='$(TWIN_SEEDS)' -v pns='$(TWIN_PN_SEEDS)' ' \
-	  BEGIN { nc = split(cables, cable, " "); ns = split(seeds, seed, " "); np = split(pns, pn, " "); \
-	    for (i = 1; i <= nc; i++) for (j = 1; j <= ns; j++) { wanted[cable[i] " " seed[j] " - bound"] = 1; \
-	      for (k = 1; k <= np; k++) { p = "0x" toupper(substr(pn[k], 3)); \
-	        wanted[cable[i] " " seed[j] " " p " off"] = 1; wanted[cable[i] " " seed[j] " " p " fixed"] = 1; \
-	        wanted[cable[i] " " seed[j] " " p " cold"] = 1; wanted[cable[i] " " seed[j] " " p " float"] = 1 } } } \
-	  { key = $$1 " " $$2 " " $$3 " " $$4 } \
-	  NF != 13 || !(key in wanted) || (key in seen) || ($$4 != "bound" && ($$9 !~ /^-?[0-9.]+$$/ || $$10 !~ /^-?[0-9.]+$$/)) \
-	    { print "twin-tail: unparsed or unexpected row: " $$0; bad++; next } \
-	  { seen[key] = 1; init[key] = $$9; lms[key] = $$10 } \
+	    echo "--cable $$cable --seed $$seed --pn-seed $$pn --step $(TWIN_TAIL_STEP) --design $$design"; \
+	  done; done; done; done > $(TWIN_DIR)/tail.jobs; \
+	for pn in $(TWIN_SWEEP_PN_SEEDS); do for design in off fixed; do \
+	  echo "--cable c1000_open --seed 7 --pn-seed $$pn --step $(TWIN_TAIL_STEP) --design $$design"; \
+	done; done >> $(TWIN_DIR)/tail.jobs; \
+	for cable in short c1000_open; do for offset in $(TWIN_OFFSETS); do for design in off fixed floor; do \
+	  echo "--cable $$cable --seed 7 --pn-seed 0x0089 --step $(TWIN_TAIL_STEP) --offset $$offset --design $$design"; \
+	done; done; done >> $(TWIN_DIR)/tail.jobs; \
+	for cable in $(TWIN_TAIL_FAR_CABLES); do for far in "--far on" "--far-below 10"; do \
+	  echo "--cable $$cable --seed 7 --pn-seed 0x0089 --step $(TWIN_TAIL_STEP) $$far --design off"; \
+	  for step in $(TWIN_FAR_STEPS) 0; do \
+	    echo "--cable $$cable --seed 7 --pn-seed 0x0089 --step $$step $$far --design fixed"; \
+	  done; done; done >> $(TWIN_DIR)/tail.jobs; \
+	sort -u -o $(TWIN_DIR)/tail.jobs $(TWIN_DIR)/tail.jobs; \
+	$< --header 1; \
+	xargs -P $(JOBS) -L 1 $< < $(TWIN_DIR)/tail.jobs > $(TWIN_DIR)/tail.rows; \
+	status=$$?; sort -s -k5,5 -k1,1 -k2,2n -k3,3 -k4,4 -k7,7n $(TWIN_DIR)/tail.rows; \
+	for pole in $(TWIN_REACH_POLES); do for pn in $(TWIN_PN_SEEDS); do \
+	  $< --reach 1 --pole $$pole --pn-seed $$pn || status=1; \
+	done; done > $(TWIN_DIR)/tail.reach; \
+	echo "reach pole   pn        r^512 v_sum_max  dc_lsb"; cat $(TWIN_DIR)/tail.reach; \
+	awk 'FNR == 1 { file++ } \
+	  file == 1 { pn = "-"; design = "off"; offset = ""; far = ""; step = "-"; \
+	    for (i = 1; i < NF; i++) { \
+	      if ($$i == "--cable") cable = $$(i + 1); else if ($$i == "--seed") seed = $$(i + 1); \
+	      else if ($$i == "--pn-seed") pn = $$(i + 1); else if ($$i == "--design") design = $$(i + 1); \
+	      else if ($$i == "--offset") offset = "dc" $$(i + 1); else if ($$i == "--far") far = "far"; \
+	      else if ($$i == "--far-below") far = "far" $$(i + 1); else if ($$i == "--step") step = $$(i + 1) } \
+	    kase = offset; if (far != "") kase = kase (kase != "" ? "+" : "") far; if (kase == "") kase = "-"; \
+	    if (design == "bound") step = "-"; \
+	    wanted[cable " " seed " " pn " " design " " kase " " step] = 1; next } \
+	  file == 2 { key = $$1 " " $$2 " " $$3 " " $$4 " " $$5 " " $$7; \
+	    if (NF != 14 || !(key in wanted) || (key in seen) || \
+	        ($$4 != "bound" && ($$10 !~ /^-?[0-9.]+$$/ || $$11 !~ /^-?[0-9.]+$$/))) \
+	      { print "twin-tail: unparsed or unexpected row: " $$0; bad++; next } \
+	    seen[key] = 1; init[key] = $$10; lms[key] = $$11; next } \
+	  file == 3 { if (NF != 6 || $$1 != "reach" || $$6 !~ /^[0-9]+$$/) { print "twin-tail: unparsed reach row: " $$0; bad++ } \
+	    reach++; next } \
 	  END { for (key in wanted) if (!(key in seen)) { print "twin-tail: no row for " key; bad++ } \
-	    for (key in seen) { split(key, f, " "); if (f[4] != "fixed" && f[4] != "float") continue; \
-	      base = f[1] " " f[2] " " f[3] " off"; \
-	      if (f[1] == "c1000_open") { if (init[key] < 45.0) print "twin-tail: below 45 dB initial: " key " " init[key] | "sort" } \
-	      else { if (init[base] - init[key] > 0.5) print "twin-tail: initial loss above 0.5 dB: " key " " init[key] " against " init[base] | "sort"; \
-	        if (lms[base] - lms[key] > 0.5) print "twin-tail: converged loss above 0.5 dB: " key " " lms[key] " against " lms[base] | "sort" } } \
+	    if (reach != $(words $(TWIN_REACH_POLES)) * $(words $(TWIN_PN_SEEDS))) { print "twin-tail: reach rows missing"; bad++ } \
+	    for (key in seen) { split(key, f, " "); if (f[4] != "fixed" && f[4] != "float" && f[4] != "floor") continue; \
+	      base = f[1] " " f[2] " " f[3] " off " f[5] " $(TWIN_TAIL_STEP)"; \
+	      if (f[5] ~ /far/) { loss = lms[base] - lms[key]; \
+	        printf("twin-tail: far end on: %s converged %.2f against %.2f without the tail, loss %.2f dB%s\n", \
+	          key, lms[key], lms[base], loss, (loss > 0.5) ? " (above 0.5 dB)" : "") | "sort"; continue } \
+	      if (f[1] == "c1000_open") { if (init[key] < 45.0) print "twin-tail: below 45 dB initial: " key " " init[key] | "sort"; continue } \
+	      if (init[base] - init[key] > 0.5) print "twin-tail: initial loss above 0.5 dB: " key " " init[key] " against " init[base] | "sort"; \
+	      if (lms[base] - lms[key] > 0.5) print "twin-tail: converged loss above 0.5 dB: " key " " lms[key] " against " lms[base] | "sort" } \
 	    close("sort"); \
+	    for (design = 0; design < 2; design++) { name = design ? "fixed" : "off"; low = 999; high = -999; \
+	      for (key in seen) { split(key, f, " "); \
+	        if (f[1] != "c1000_open" || f[2] != 7 || f[4] != name || f[5] != "-" || f[6] != $(TWIN_TAIL_STEP)) continue; \
+	        if (init[key] < low) { low = init[key]; low_pn = f[3] } if (init[key] > high) { high = init[key]; high_pn = f[3] } } \
+	      printf "twin-tail: PN-seed sweep, c1000_open seed 7, %s: initial %.2f dB (%s) to %.2f dB (%s)\n", \
+	        name, low, low_pn, high, high_pn } \
 	    if (bad) { print "twin-tail: FAILED with " bad " faults"; exit 1 } \
-	    print "twin-tail: every row present" }' $(TWIN_DIR)/tail.rows || status=1; exit $$status
+	    print "twin-tail: every row present" }' $(TWIN_DIR)/tail.jobs $(TWIN_DIR)/tail.rows $(TWIN_DIR)/tail.reach \
+	  || status=1; exit $$status
 
 # The far end starts at HOLD entry and two loud blocks end HOLD, as in the
 # single-instance testbench. The twin decides DATA entry on its own slicer, hold

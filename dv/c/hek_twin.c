@@ -99,6 +99,7 @@ static struct {
   int lag;
   int warm;
   int lms_load;
+  int floor_decay;
   int override[2];
   double override_gain[2];
   double ratio;
@@ -120,7 +121,7 @@ static struct {
   int64_t kc[2];
   int64_t gain_fixed[2];
   int64_t state_fixed[2];
-} tail = {.step = 14, .lag = HEK_SPAN, .warm = 1, .shift_a = 6, .shift_b = 7};
+} tail = {.step = 15, .lag = HEK_SPAN, .warm = 1, .shift_a = 6, .shift_b = 7};
 
 static long long ring(long long n) { return n & (HEK_EQ_RING - 1); }
 
@@ -136,8 +137,13 @@ static int twin_d(const struct hek_twin *t, long long n) {
 
 /* tail */
 
+static int64_t tail_shift(int64_t value, int shift) {
+  if (tail.floor_decay) return hek_asr(value, shift);
+  return hek_asr(value + ((int64_t)1 << (shift - 1)), shift);
+}
+
 static int64_t tail_decay(int64_t value) {
-  return value - hek_asr(value, tail.shift_a) - (tail.shift_b > 0 ? hek_asr(value, tail.shift_b) : 0);
+  return value - tail_shift(value, tail.shift_a) - (tail.shift_b > 0 ? tail_shift(value, tail.shift_b) : 0);
 }
 
 static void tail_clear(void) {
@@ -274,11 +280,19 @@ static void tail_lms(const struct hek_twin *t, const struct hek_model *m) {
     int error_sign = t->lms_res[p] > 0.0 ? 1 : (t->lms_res[p] < 0.0 ? -1 : 0);
     int sign_float = error_sign * (tail.u_previous > 0.0 ? 1 : (tail.u_previous < 0.0 ? -1 : 0));
     int sign_fixed = error_sign * hek_sgn(tail.u_fixed_previous);
+    int64_t step_fixed;
+    int64_t gain_next;
     double mu = ldexp(1.0, -tail.step);
     tail.gain[p] += mu * sign_float;
     tail.state[p] += mu * sign_float * tail.u;
-    tail.gain_fixed[p] = hek_sat(tail.gain_fixed[p] + sign_fixed * ((int64_t)1 << (16 - tail.step)), TAIL_K_BITS);
-    tail.state_fixed[p] = hek_sat(tail.state_fixed[p] + sign_fixed * hek_asr(tail.u_fixed, tail.step), TAIL_T_BITS);
+    step_fixed = sign_fixed * ((int64_t)1 << (16 - tail.step));
+    gain_next = hek_sat(tail.gain_fixed[p] + step_fixed, TAIL_K_BITS);
+
+    /* a saturated gain step leaves t alone, so t keeps following k * u */
+    if (gain_next == tail.gain_fixed[p] + step_fixed) {
+      tail.state_fixed[p] = hek_sat(tail.state_fixed[p] + sign_fixed * hek_asr(tail.u_fixed, tail.step), TAIL_T_BITS);
+    }
+    tail.gain_fixed[p] = gain_next;
   }
 }
 
@@ -538,6 +552,8 @@ void hek_twin_tail_option(const char *key, double value) {
     tail.warm = (int)value;
   } else if (strcmp(key, "lms_load") == 0) {
     tail.lms_load = (int)value;
+  } else if (strcmp(key, "floor_decay") == 0) {
+    tail.floor_decay = (int)value;
   } else {
     fprintf(stderr, "hek_twin: unknown tail option %s\n", key);
     abort();

@@ -59,7 +59,9 @@ double hek_twin_mse(void);
  * HEK_TWIN_TAIL_FLOAT uses exact products. Options: "step" (sign-sign LMS
  * step 2^-step LSB on k_p, 0 none), "ratio" (a float pole other than the
  * shifts), "lag" (first lag of the tail, 96), "warm" (0 starts u cold at
- * the window) and "lms_load" (1 adapts during the residual check too). hek_twin_tail_override fixes k_p (LSB) at later loads. */
+ * the window), "lms_load" (1 adapts during the residual check too) and
+ * "floor_decay" (1 truncates the decay's shifts instead of rounding them).
+ * hek_twin_tail_override fixes k_p (LSB) at later loads. */
 enum { HEK_TWIN_TAIL_OFF = 0, HEK_TWIN_TAIL_FLOAT = 1, HEK_TWIN_TAIL_FIXED = 2 };
 void hek_twin_tail_config(int mode, int shift_a, int shift_b);
 void hek_twin_tail_option(const char *key, double value);

@@ -35,13 +35,18 @@
 #define STUDY_PEER 0x00024002u
 
 /* Designs: no tail, the specified tail in fixed point, the same with u
-   started cold at the window, its float form, the float form with the
-   table's least-squares gain in place of the correlated one, and the
-   one-pole bound of the table alone (no simulation). --step 0 runs without
-   the tail's LMS. */
-enum design { DESIGN_OFF, DESIGN_FIXED, DESIGN_COLD, DESIGN_FLOAT, DESIGN_TABLE, DESIGN_BOUND };
+   started cold at the window, the same with truncating decay shifts, its
+   float form, the float form with the table's least-squares gain in place of
+   the correlated one, and the one-pole bound of the table alone (no
+   simulation). --step 0 runs without the tail's LMS. */
+enum design { DESIGN_OFF, DESIGN_FIXED, DESIGN_COLD, DESIGN_FLOOR, DESIGN_FLOAT, DESIGN_TABLE, DESIGN_BOUND };
 
-static const char *const design_names[] = {"off", "fixed", "cold", "float", "table", "bound"};
+static const char *const design_names[] = {"off", "fixed", "cold", "floor", "float", "table", "bound"};
+
+#define STUDY_PN_SEED 0x0089
+#define STUDY_TAIL_STEP 15
+#define WARM_STEPS 512
+#define PERIOD 32767
 
 /* poles of the bound's search: r = 0 to 0.9995 in steps of 0.0005 */
 #define BOUND_FIRST 0.0
@@ -65,6 +70,9 @@ static struct {
   int gain_set;
   int pn_seed;
   int far_on;
+  int far_below_set;
+  double far_below;
+  int reach;
   int latency;
   long long symbols;
   long long window;
@@ -103,10 +111,11 @@ static struct {
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: tail_study --cable NAME|PATH [--cases DIR] [--seed N] [--design off|fixed|cold|float|table|bound]\n"
+          "usage: tail_study --cable NAME|PATH [--cases DIR] [--seed N] [--design off|fixed|cold|floor|float|table|bound]\n"
           "  [--pole A,B] [--ratio R] [--step S] [--lag J] [--warm 0|1] [--lms-load 0|1] [--offset LSB]\n"
-          "  [--far silent|on] [--pn-seed S] [--gain K0,K1] [--latency L] [--symbols N] [--window N] [--noise-db X]\n"
-          "  [--header 1]\n");
+          "  [--far silent|on] [--far-below DB] [--pn-seed S] [--gain K0,K1] [--latency L] [--symbols N] [--window N]\n"
+          "  [--noise-db X] [--header 1]\n"
+          "       tail_study --reach 1 [--pole A,B] [--pn-seed S]\n");
   exit(2);
 }
 
@@ -118,11 +127,11 @@ static void parse_options(int argc, char **argv) {
   opt.design = DESIGN_OFF;
   opt.shift_a = 6;
   opt.shift_b = 7;
-  opt.step = 14;
+  opt.step = STUDY_TAIL_STEP;
   opt.lag = 96;
   opt.warm = 1;
   opt.latency = 1;
-  opt.pn_seed = (int)HEK_PN_SEED_RESET;
+  opt.pn_seed = STUDY_PN_SEED;
   opt.symbols = 50000;
   opt.window = 4096;
   opt.noise_db = -60.0;
@@ -170,6 +179,12 @@ static void parse_options(int argc, char **argv) {
       } else {
         usage();
       }
+    } else if (strcmp(key, "--far-below") == 0) {
+      opt.far_on = 1;
+      opt.far_below_set = 1;
+      opt.far_below = atof(value);
+    } else if (strcmp(key, "--reach") == 0) {
+      opt.reach = atoi(value);
     } else if (strcmp(key, "--latency") == 0) {
       opt.latency = atoi(value);
       if (opt.latency < 0 || opt.latency > 7) usage();
@@ -241,6 +256,24 @@ static double *read_taps(long *count) {
   for (k = 0; taps != NULL && k < *count; k++) taps[k] = echo[(TABLE_STEPS_PER_SYMBOL / 2) * k];
   free(echo);
   return taps;
+}
+
+/* a "# key value" line of the table's header, or -1 */
+static double table_header(const char *key) {
+  FILE *file = fopen(opt.cable_path, "r");
+  char line[256];
+  char name[64];
+  double value = -1.0;
+  double read;
+  if (file == NULL) return -1.0;
+  while (fgets(line, sizeof(line), file) != NULL && line[0] == '#') {
+    if (sscanf(line, "# %63s %lf", name, &read) == 2 && strcmp(name, key) == 0) {
+      value = read;
+      break;
+    }
+  }
+  fclose(file);
+  return value;
 }
 
 /* Least-squares fit of g_p * r^i to the taps at lags SPAN + i of phase p,
@@ -373,8 +406,57 @@ static void write_both(unsigned addr, unsigned data) {
 }
 
 static void print_header(void) {
-  printf("%-11s %4s %-6s %-6s %-7s %4s %8s %8s %7s %7s %8s %8s %8s\n", "cable", "seed", "pn", "design", "pole", "step",
-         "k0", "k1", "init", "lms", "check", "init_ref", "lms_ref");
+  printf("%-11s %4s %-6s %-6s %-6s %-7s %4s %8s %8s %7s %7s %8s %8s %8s\n", "cable", "seed", "pn", "design", "case",
+         "pole", "step", "k0", "k1", "init", "lms", "check", "init_ref", "lms_ref");
+}
+
+/* far end and offset of the run: "-" for far end silent and no offset */
+static void case_text(char *text, size_t size) {
+  int used = 0;
+  text[0] = '\0';
+  if (opt.offset != 0.0) used += snprintf(text + used, size - (size_t)used, "dc%.0f", opt.offset);
+  if (opt.far_on && opt.far_below_set) {
+    snprintf(text + used, size - (size_t)used, "%sfar%.0f", used ? "+" : "", opt.far_below);
+  } else if (opt.far_on) {
+    snprintf(text + used, size - (size_t)used, "%sfar", used ? "+" : "");
+  } else if (!used) {
+    snprintf(text, size, "-");
+  }
+}
+
+/* Spec arithmetic alone, no channel: what the 512 warm steps leave of a cold
+   start, and the largest partial sum of v over the window, which sets the
+   raw DC offset at which P_p reaches its 32-bit limit. */
+static int reach_row(void) {
+  static int symbol[PERIOD];
+  uint32_t state = (uint32_t)opt.pn_seed;
+  double ratio = 1.0 - ldexp(1.0, -opt.shift_a) - (opt.shift_b > 0 ? ldexp(1.0, -opt.shift_b) : 0.0);
+  int64_t u = 0;
+  int64_t sum = 0;
+  int64_t largest = 0;
+  int m;
+  for (m = 0; m < PERIOD; m++) {
+    uint32_t f = (((state >> 14) ^ (state >> 13)) & 1u) | (state == 0 ? 1u : 0u);
+    state = ((state << 1) | f) & 0x7FFFu;
+    symbol[m] = f ? 1 : -1;
+  }
+  for (m = PERIOD - WARM_STEPS; m < PERIOD + PERIOD; m++) {
+    int64_t decayed = u - ((u + ((int64_t)1 << (opt.shift_a - 1))) >> opt.shift_a);
+    int64_t v;
+    if (opt.shift_b > 0) decayed -= (u + ((int64_t)1 << (opt.shift_b - 1))) >> opt.shift_b;
+    u = decayed + symbol[m % PERIOD] * ((int64_t)1 << 16);
+    if (u > (1 << 23) - 1) u = (1 << 23) - 1;
+    if (u < -(1 << 23)) u = -(1 << 23);
+    if (m < PERIOD) continue;
+    v = (u + (1 << 9)) >> 10;
+    if (v > (1 << 13) - 1) v = (1 << 13) - 1;
+    if (v < -(1 << 13)) v = -(1 << 13);
+    sum += v;
+    if (llabs(sum) > largest) largest = llabs(sum);
+  }
+  printf("reach %d,%-3d 0x%04X %7.3f %9lld %7.0f\n", opt.shift_a, opt.shift_b, opt.pn_seed, pow(ratio, WARM_STEPS),
+         (long long)largest, ldexp(1.0, 31) / (double)largest);
+  return 0;
 }
 
 static void pole_text(char *text, size_t size) {
@@ -411,13 +493,13 @@ static int bound_row(void) {
   }
   free(taps);
   if (best_db >= 300.0) {
-    printf("%-11s %4d %-6s %-6s %-7s %4s %+8.4f %+8.4f %7s %7s %8s %8s %8s\n", opt.cable, opt.seed, "-", "bound", "-",
-           "-", 0.0, 0.0, "inf", "inf", "-", "-", "-");
+    printf("%-11s %4d %-6s %-6s %-6s %-7s %4s %+8.4f %+8.4f %7s %7s %8s %8s %8s\n", opt.cable, opt.seed, "-", "bound",
+           "-", "-", "-", 0.0, 0.0, "inf", "inf", "-", "-", "-");
     return 0;
   }
   snprintf(text, sizeof(text), "%.4f", best_ratio);
-  printf("%-11s %4d %-6s %-6s %-7s %4s %+8.4f %+8.4f %7.2f %7.2f %8s %8s %8s\n", opt.cable, opt.seed, "-", "bound", text, "-",
-         best_gain[0], best_gain[1], best_db, best_db, "-", "-", "-");
+  printf("%-11s %4d %-6s %-6s %-6s %-7s %4s %+8.4f %+8.4f %7.2f %7.2f %8s %8s %8s\n", opt.cable, opt.seed, "-", "bound",
+         "-", text, "-", best_gain[0], best_gain[1], best_db, best_db, "-", "-", "-");
   return 0;
 }
 
@@ -425,6 +507,7 @@ int main(int argc, char **argv) {
   int design_mode = HEK_TWIN_TAIL_OFF;
   double ratio;
   char text[16];
+  char case_name[32];
   int block;
   int i;
   parse_options(argc, argv);
@@ -432,6 +515,7 @@ int main(int argc, char **argv) {
     print_header();
     return 0;
   }
+  if (opt.reach) return reach_row();
   if (opt.design == DESIGN_BOUND) return bound_row();
   if (hek_chan_init(opt.cable_path, opt.seed) != 0) {
     fprintf(stderr, "tail_study: cannot load %s\n", opt.cable_path);
@@ -439,6 +523,15 @@ int main(int argc, char **argv) {
   }
   hek_chan_config("noise_db", opt.noise_db);
   if (opt.offset != 0.0) hek_chan_config("adc_offset", opt.offset);
+  if (opt.far_below_set) {
+    double echo_power = table_header("echo_power");
+    double far_power = table_header("far_power");
+    if (echo_power <= 0.0 || far_power <= 0.0) {
+      fprintf(stderr, "tail_study: %s has no echo or far-end power for --far-below\n", opt.cable_path);
+      return 1;
+    }
+    hek_chan_config("far_gain_db", 10.0 * log10(echo_power / far_power) - opt.far_below);
+  }
 
   memset(&sim, 0, sizeof(sim));
   sim.rng = 0x9E3779B97F4A7C15ULL ^ (uint64_t)(uint32_t)opt.seed * 0x100000001B3ULL;
@@ -454,7 +547,9 @@ int main(int argc, char **argv) {
   hek_model_reset();
   hek_twin_reset();
   if (opt.design == DESIGN_FLOAT || opt.design == DESIGN_TABLE) design_mode = HEK_TWIN_TAIL_FLOAT;
-  if (opt.design == DESIGN_FIXED || opt.design == DESIGN_COLD) design_mode = HEK_TWIN_TAIL_FIXED;
+  if (opt.design == DESIGN_FIXED || opt.design == DESIGN_COLD || opt.design == DESIGN_FLOOR) {
+    design_mode = HEK_TWIN_TAIL_FIXED;
+  }
   if (opt.design == DESIGN_COLD) opt.warm = 0;
   hek_twin_tail_config(design_mode, opt.shift_a, opt.shift_b);
   if (opt.ratio > 0.0) hek_twin_tail_option("ratio", opt.ratio);
@@ -462,6 +557,7 @@ int main(int argc, char **argv) {
   hek_twin_tail_option("lag", opt.lag);
   hek_twin_tail_option("warm", opt.warm);
   hek_twin_tail_option("lms_load", opt.lms_load);
+  hek_twin_tail_option("floor_decay", opt.design == DESIGN_FLOOR);
   ratio = opt.ratio > 0.0 ? opt.ratio
                           : 1.0 - ldexp(1.0, -opt.shift_a) - (opt.shift_b > 0 ? ldexp(1.0, -opt.shift_b) : 0.0);
   if (opt.design == DESIGN_TABLE) {
@@ -519,8 +615,9 @@ int main(int argc, char **argv) {
     if (energy > sim.block_worst) sim.block_worst = energy;
   }
   pole_text(text, sizeof(text));
-  printf("%-11s %4d 0x%04X %-6s %-7s %4d %+8.4f %+8.4f %7.2f", opt.cable, opt.seed, opt.pn_seed, design_names[opt.design],
-         opt.design == DESIGN_OFF ? "-" : text, opt.step, ldexp((double)hek_twin_tail_value("k_load_q16", 0), -16),
+  case_text(case_name, sizeof(case_name));
+  printf("%-11s %4d 0x%04X %-6s %-6s %-7s %4d %+8.4f %+8.4f %7.2f", opt.cable, opt.seed, opt.pn_seed,
+         design_names[opt.design], case_name, opt.design == DESIGN_OFF ? "-" : text, opt.step, ldexp((double)hek_twin_tail_value("k_load_q16", 0), -16),
          ldexp((double)hek_twin_tail_value("k_load_q16", 1), -16),
          sim.window_done[0] ? sim.twin_db[0] : -999.0);
   if (!sim.window_done[1]) {
