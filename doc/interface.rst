@@ -397,10 +397,10 @@ is
 
 where the term with B is left out when B is 0, so the pole is
 r = 1 - 2^-A - 2^-B, without its last term in that case. Both shifts round to
-nearest. With plain shifts the floor would give u a mean drift of about half an
-LSB per shift, and the load constant below would then no longer remove the DC
-offset's share of the gain (a 600 LSB offset left about -64 dB of the echo on
-the short cable). The same decay serves u, its warm start included, and t_p.
+nearest, and the same decay serves u, its warm start included, and t_p. We
+round because truncating shifts give u a mean drift, and the load constant
+below then no longer removes the DC offset's share of the gain (see What the
+gain leaves out).
 A and B come from the ``POLE`` field through this table, and NORM is
 16,384 * (1 - r^2), which is an integer or is rounded as shown:
 
@@ -528,8 +528,9 @@ We start u warm because the window is then cyclic for u, as it is for the taps.
 Started cold, the products of the window's first few hundred pairs with the
 span's own echo bias the gain. With ``PN_SEED`` 0x7FFF that bias is 3.5% of
 k_p on the open 1,000 m cable and 0.06 to 0.13 LSB on the cables without a tail
-beyond the span, where it costs 21 to 37 dB of initial ERLE (``make twin-tail``,
-rows cold).
+beyond the span, where it costs 21 to 37 dB of initial ERLE. With the reset
+``PN_SEED`` it is 0.2% and at most 0.013 LSB, and still costs up to 5.3 dB (``make
+twin-tail``, rows cold).
 
 Gain
 ^^^^
@@ -596,10 +597,60 @@ strobe or STOP ends the phase first), it lands at the next slot start whenever
 that comes, and until then k_p and t_p read as before.
 
 The loaded gain is already the least-squares one, so the tail's LMS is there to
-follow drift. At the reset step k_p can move by 229 LSB per second. On the
-cables without a tail beyond the span, far end silent, the converged ERLE with
-the tail lies between 0.02 dB below and 0.24 dB above the figure without it
-(``make twin-tail``, ``TAIL_STEP`` 14).
+follow drift. At the reset step k_p can move by 229 LSB per second. Its
+sign-sign noise grows with the far end's signal in the residual, which sets the
+reset step. The table gives the loss of converged ERLE against the block without
+a tail, seed 7, far end on from HOLD entry, either at the cable table's own level
+(as ``probe_init`` runs) or 10 dB below the echo (``make twin-tail``).
+
+.. list-table:: Converged loss from the tail's LMS, far end on (dB)
+   :header-rows: 1
+
+   * - cable, far-end level
+     - ``TAIL_STEP`` 13
+     - 14
+     - 15
+     - LMS off
+   * - short, table
+     - 0.93
+     - 0.37
+     - 0.13
+     - 0.00
+   * - short, 10 dB below
+     - 0.50
+     - 0.26
+     - 0.10
+     - 0.00
+   * - c_tail, table
+     - 0.62
+     - 0.23
+     - 0.05
+     - -0.03
+   * - c_tail, 10 dB below
+     - 0.38
+     - 0.18
+     - 0.04
+     - -0.03
+   * - c300_stub, table
+     - 0.43
+     - 0.10
+     - 0.02
+     - 0.00
+   * - c300_stub, 10 dB below
+     - 0.45
+     - 0.11
+     - 0.03
+     - 0.00
+   * - c1000, either
+     - 0.00
+     - -0.01
+     - -0.01
+     - -0.01
+
+The reset step 15 keeps the loss under 0.5 dB on every cable with a margin of
+0.37 dB. With the far end silent the converged ERLE with the tail is never more
+than 0.01 dB below the figure without it on the cables without a tail beyond the
+span (``make twin-tail``, three seeds, both PN seeds).
 
 Cut slots and failed attempts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -630,8 +681,17 @@ Worked out from the open 1,000 m cable's table for a white input, each comes to
 about -81 dB of the echo. Noise in the period and the step of K_p leave k_p a few
 thousandths of an LSB off zero on a cable without a tail beyond the span. Over
 the first 256 filter pairs that adds at most -93 dB of the echo with the reset
-``PN_SEED`` (0x0089), and -79 dB with 0x7FFF, in the double-precision twin
-(``make twin-tail``).
+``PN_SEED`` (0x0089), and -80 dB with 0x7FFF (``make twin-tail``, fixed-point
+tail).
+
+A large ADC offset is not fully removed. The rounded decay keeps the sum of u
+over the window within rounding of its ideal value, but a small share of the
+offset still reaches k_p. On the short cable with the reset ``PN_SEED``, a raw
+offset of 300 LSB leaves k_p at 0.005 LSB and costs 2.1 dB of initial ERLE
+(76.8 against 78.8 dB), and 600 LSB leaves 0.011 LSB and costs 6.4 dB (72.7
+against 79.1 dB), about -74 dB of the echo. Truncating shifts would leave 0.013
+and 0.028 LSB (70.9 and 65.4 dB). The open 1,000 m cable keeps 48.0 dB initial
+at both offsets (``make twin-tail``, rows dc300 and dc600).
 
 Slow poles
 ^^^^^^^^^^
@@ -643,8 +703,8 @@ tail beyond the span that residue biases k_p as a cold start does, only less.
 Second, the largest partial sum of v over the window grows with 1 / a, so P_p
 saturates partway through the window once the raw DC offset reaches a few
 hundred LSB. With ``PN_SEED`` 0x0089 that happens from 1,127 LSB at pole 12
-down to 466 LSB at pole 15, and with 0x7FFF from 939 down to 352 LSB. A
-saturated P_p leaves a false tail on any cable. The correlation part of k_p also
+down to 466 LSB at pole 15, and with 0x7FFF from 939 down to 352 LSB (``make
+twin-tail``, rows reach). A saturated P_p leaves a false tail on any cable. The correlation part of k_p also
 saturates at only 1.0 LSB at pole 15. Firmware should keep ``POLE`` at 11 or
 below unless the line is known to need a slower pole and the DC offset is small.
 
@@ -665,16 +725,26 @@ seed whose first 512 symbols, taken in aligned 32-symbol blocks, have every
 block sum within +-8. The sequence that follows the load, which the residual
 check and the first filter pairs see, then has no long unbalanced runs. With it
 the open 1,000 m cable reaches 48.0 dB initial and 47.8 to 48.2 dB after 50,000
-symbols of LMS, far end silent. With 0x7FFF those pairs see the start of the
-sequence after the all-ones state, whose long unbalanced runs put the same cable
-at 43.5 dB initial (47.2 to 47.5 dB after LMS). Without the tail it reaches 31.8
-dB initial with 0x0089 and 19.8 dB with 0x7FFF.
+symbols of LMS, far end silent, on three seeds. With 0x7FFF those pairs see the
+start of the sequence after the all-ones state, whose long unbalanced runs put
+the same cable at 43.5 dB initial (47.2 to 47.5 dB after LMS). Without the tail
+it reaches 31.8 dB initial with 0x0089 and 19.8 dB with 0x7FFF.
+
+Over ten seeds on c1000_open (seed 7) the initial ERLE with the tail ranges
+from 43.5 dB (0x7FFF) to 52.5 dB (0x0253), and four of the ten stay below 45
+dB: 0x7FFF, 0x0001, and 0x0000 and 0x4000, which send the same sequence.
+Without the tail the range is 19.7 to 33.8 dB. Note that 0x0253 is the lowest
+seed under the other reading of the rule, with sliding instead of aligned
+32-symbol windows. After LMS the seeds give 45.0 to 48.4 dB (``make twin-tail``,
+PN-seed sweep).
 
 ``make twin-tail`` runs the fixed-point tail of this section, the same with u
 started cold, its float twin, the block without a tail and the one-pole bound on
-every cable, with three channel seeds and both PN seeds, far end silent. It measures the initial ERLE
-over the first 256 filter pairs, as ``probe_init`` does, and the converged ERLE
-over 4,096 pairs after 50,000 symbols of CONVERGE.
+every cable, with three channel seeds and both PN seeds, far end silent. It adds
+the PN-seed sweep, the rows with a large ADC offset (with truncating shifts for
+comparison) and the rows with the far end on. It measures the initial ERLE over
+the first 256 filter pairs, as ``probe_init`` does, and the converged ERLE over
+4,096 pairs after 50,000 symbols of CONVERGE.
 
 Cut slots
 ~~~~~~~~~

@@ -23,9 +23,9 @@ and reports them without failing.
        on the complete cable table, the residual check fails on every attempt and
        CONVERGE is never reached. The TDR result is right (lag 159, +32 LSB). The
        one-pole tail of the specification (section Echo tail) is not built yet. In
-       the double-precision twin (``make twin-tail``) it reaches 43.5 dB initial
-       with the reset ``PN_SEED`` and 48.0 dB with ``PN_SEED`` 0x0089, and 47.2 to
-       48.2 dB after 50,000 symbols of LMS with the far end silent. A one-pole fit
+       the twin (``make twin-tail``) it reaches 48.0 dB initial with the reset
+       ``PN_SEED`` (0x0089) and 47.8 to 48.2 dB after 50,000 symbols of LMS with
+       the far end silent. A one-pole fit
        to the table allows 49.3 dB against a white input. The 55 dB target is
        stated with the far end transmitting, which an open line has none of.
    * - every top-level test that waits on the MSE gate before DATA
@@ -137,12 +137,26 @@ Weaknesses
   HOLD alone, so that a cable without a far end can leave HOLD. The DC loop and
   every LMS hold in HOLD, so no figure it prints depends on that noise. Its fixed
   point tail runs on the twin's double-precision echo canceller, and its LMS takes
-  the sign of the twin's residual.
-- With the reset ``PN_SEED`` the tail costs up to 2.4 dB of the twin's initial
-  ERLE on the cables without a tail beyond the span (short at 77.6 against 80.0
-  dB), at most -79 dB of the echo, because the first filter pairs see the
+  the sign of the twin's residual. Its PN-seed sweep, offset rows and far-end
+  rows run channel seed 7 only.
+- The tail's initial figure on c1000_open depends on ``PN_SEED``. With the former
+  reset value 0x7FFF it is 43.5 dB, below the 45 dB target, and over ten seeds
+  it spreads from 43.5 to 52.5 dB, with four of the ten below 45 dB (``make
+  twin-tail``, PN-seed sweep). Firmware that writes its own seed can miss the
+  target on the open line.
+- With ``PN_SEED`` 0x7FFF the tail costs up to 2.3 dB of the twin's initial
+  ERLE on the cables without a tail beyond the span (short at 77.7 against 80.0
+  dB), about -80 dB of the echo, because the first filter pairs see the
   unbalanced start of the sequence. The reference model's own initial figures on
-  those cables are 70 to 77 dB (``make twin-tail``, column init_ref).
+  those cables are 70 to 77 dB with that seed (``make twin-tail``, column
+  init_ref).
+- A large ADC offset still reaches the tail's gain. On the short cable a raw
+  offset of 300 LSB costs 2.1 dB of initial ERLE and 600 LSB costs 6.4 dB (72.7
+  against 79.1 dB, about -74 dB of the echo), against the 0.5 dB allowed
+  (``make twin-tail``, rows dc300 and dc600).
+- ``POLE`` 12 to 15 leave 5 to 37% of a cold start in u after the warm start, and
+  their P_p saturates at a raw offset of 352 to 1,127 LSB, which leaves a false
+  tail (``make twin-tail``, rows reach).
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
   the target, and on short 56.6 to 56.9 dB.
 - The reference model predicts readback completion, TDR completion and a few
