@@ -22,8 +22,18 @@ they differ. In them d is the one-way cable delay
 (40 symbols for 1,000 m) and the far end is a slave at 100 ppm unless a row says
 otherwise.
 
-Row V2 comes from the review of the architecture's revision that gates DATA entry
-on the DFE's MSE estimate, before its specification was written.
+Rows V1 to V4 come from the review of the architecture's revisions after the
+second build, the echo tail beyond the span and the gate on the DFE's MSE
+estimate, before their specification was written.
+
+Rows E1 to E12 come from a review of the echo tail's specification by a reviewer
+who had not written it. The reviewer worked each case by number against the
+specification, with the cable tables and small programs of its own, and read no
+RTL or model. E5 and E12 concern the MSE gate's specification, which was
+reviewed at the same time. Figures in the failing cases are the reviewer's own
+arithmetic, and figures in the fixes name the run that measured them. The tests
+named as coming with the model's tail are being written from the specification
+and are not in the suite yet.
 
 .. list-table::
    :header-rows: 1
@@ -425,6 +435,22 @@ on the DFE's MSE estimate, before its specification was written.
      - This review's rows record the change. T5 and T9 still describe slave mode
        and the rule as it was when they were written.
      - none, a text fix
+   * - V1
+     - The first form of the tail computed g_p * u for both phases in every slot.
+       From CONVERGE on, the FFE's two multipliers carry 16 products and the
+       timing detector's product, and a 9-cycle slot has 18 issue cycles against
+       the 19 needed, with 9-cycle slots able to come back to back. A multiplier
+       of the tail's own would take most of its area budget.
+     - major
+     - Each phase keeps t_p = k_p * u as a state, advanced by the decay and an add
+       or subtract of k_p, and set once for pair L + 32870 by one product on the
+       multipliers, which are idle from PROBE to LOAD (specification, Echo tail).
+       k_p adapts by sign-sign LMS, so t_p follows it by a shift of u. The tail's
+       RTL and the model's tail are being built from that section and have not
+       landed.
+     - the bit-exact model comparison through LOAD, CONVERGE and DATA with
+       9-cycle slots (slave at +-100 ppm) and the readback of ``HEK_TAIL_GAIN``,
+       which come with the model's tail
    * - V2
      - A gate that holds DATA until the MSE estimate is below a threshold can stop
        a link that works. A master that converges to 21.5 dB, error-free with a
@@ -448,7 +474,155 @@ on the DFE's MSE estimate, before its specification was written.
        and sweep test come with the reference model's gate and are not in the
        suite yet.
 
-The review also checked cases that held. The master transmits the PCS symbols
+   * - V3
+     - Carrying the tap formula's "+ sum of y" over to the tail's gain adds the raw
+       DC offset's share, about 0.046 times the offset. At a 20 LSB offset and a
+       300 LSB rms echo that costs about -37 dB on every cable. The PN-mean term is
+       worth only about -70 dB, and a unit state that is partly cold for the
+       window's first 40 pairs about -75 dB.
+     - major
+     - The gain removes the offset's share with the offset that the period itself
+       gives (the load constant C_p), and the PN-mean term is left out and stated
+       at about -81 dB. u starts warm, so the window is cyclic for u as for the
+       taps and the cold-start floor is gone. A large offset still leaves a
+       residue (row E2).
+     - ``dc_fraction`` on c1000_open and short with the tail on, which comes with
+       the model's tail, and ``make twin-tail`` (rows dc300 and dc600)
+   * - V4
+     - g_0 and g_1 already name the lanes' per-phase LMS errors. An LMS update of
+       the gain built like the EC's own would carry 1/(1 - r^2), about 21.6 times
+       a symbol's power, and add about 0.9 dB of LMS noise on a 55 dB figure that
+       c_tail meets by under 1 dB.
+     - minor
+     - The gain is k_p and adapts by sign-sign LMS with its own step
+       ``TAIL_STEP``. The reset step is 15, from the far-end rows of row E4.
+     - ``probe_init`` on every cable and three seeds with the tail on and off,
+       which comes with the model's tail, and ``make twin-tail`` (far-end rows)
+   * - E1
+     - The paper count of the tail is about 3,900 NAND2 against the plan's 2,500.
+       One shared adder cannot meet a 9-cycle slot, because t_p for pair n needs
+       the sign taken in slot cycle 3 of slot n - 1, which leaves cycles 4 to 8
+       for eight dependent operations. A second adder brings the tail to about
+       4,300, and with the gate's synthesis figure of 94,246 and the first
+       build's overrun the block comes to about 99,000, the trigger for savings.
+     - major
+     - The specification keeps its form. Synthesis of the tail's RTL decides the
+       area, and if the total passes 99,000 NAND2 the tail is paid by savings
+       elsewhere.
+     - ``make synth`` on the tail's RTL before it lands
+   * - E2
+     - A large DC offset on a cable without a tail, reset pole, short cable. With
+       truncating shifts in the decay the mean of u drifts, the sum of u over the
+       window comes to 63.6 symbols instead of 1/a = 42.7, and the load constant
+       no longer removes the offset's share. k_p carries about 4.5e-5 LSB per LSB of
+       offset, and a 300 LSB offset costs about 9 dB of initial ERLE.
+     - moderate
+     - The decay rounds both shifts, for u and for t_p. This halves the residue
+       but does not remove it. On short a 300 LSB offset now costs 2.1 dB of
+       initial ERLE and 600 LSB 6.4 dB (``make twin-tail``). The residue is
+       listed in the known issues, and an exact removal is open.
+     - ``make twin-tail`` (rows dc300 and dc600), and ``dc_fraction`` on
+       c1000_open and short, which comes with the model's tail
+   * - E3
+     - ``PN_SEED`` 0 with a warm start built by stepping the generator back 512
+       times. The all-zero state steps back to itself, so that start is wrong,
+       while the block sends the sequence of state 0x4000. On short the wrong
+       warm start costs about 20 dB of initial ERLE.
+     - moderate
+     - The warm start follows the symbols actually sent, so a seed of 0 has the
+       warm start of 0x4000, and an RTL that steps back starts from 0x4000.
+     - a ``PN_SEED`` 0 run with the tail on, which comes with the model's tail, and
+       ``make twin-tail`` (PN-seed sweep, where 0x0000 and 0x4000 give the same
+       rows)
+   * - E4
+     - The tail's sign-sign noise with the far end transmitting was never measured.
+       Worked out for step 14 on short it costs about 0.6 dB of converged ERLE
+       with a far end of 100 LSB rms and 1.7 dB at 300 LSB, against the 0.5 dB
+       allowed.
+     - moderate
+     - ``TAIL_STEP`` resets to 15. With the far end on, the tail's LMS then costs
+       at most 0.13 dB of converged ERLE on short, c_tail, c300_stub and c1000
+       at seed 7, against 0.37 dB at step 14 and 0.93 dB at 13 (``make
+       twin-tail``).
+     - ``make twin-tail`` (far-end rows), and ``probe_init`` on every cable and
+       three seeds with the tail on and off, which comes with the model's tail
+   * - E5
+     - The far end falls silent during the MSE gate's wait, early in an activity
+       window. With every decision 0 the mse falls below ``GATE_THR`` in about 66
+       symbols while the last finished window is still active, so the gate
+       passes, DATA begins with ``LINK_UP`` and about 140 zero decisions go to
+       the PCS as valid before link loss.
+     - moderate
+     - No change to the gate. The DATA rule without the gate has the same hole,
+       and the link-loss rule ends it within one activity window with
+       ``LINK_DOWN``. The case is listed in the known issues as a weakness.
+     - no test
+   * - E6
+     - ``POLE`` 12 to 15. The 512 warm steps leave 0.05 to 0.37 of the cold start
+       in u, which on short leaves about -66 dB of the echo against -88 dB with a
+       full warm-up. P_p saturates partway through the window once the raw offset
+       reaches 352 to 465 LSB at pole 15, and at 400 LSB k_p reaches 0.53 LSB on
+       short.
+     - minor
+     - The specification states both limits under Slow poles, with the offset at
+       which P_p fills for each pole and both PN seeds, and advises firmware to
+       keep ``POLE`` at 11 or below. The legal range is unchanged.
+     - ``make twin-tail`` (rows reach). No simulation runs a slow pole.
+   * - E7
+     - The specification still took ``EC_FREEZE`` as the slot's first update cycle
+       sees it and gave ``PN_SEED`` a reset value of 0x7FFF, and it quoted
+       0x7FFF's figures as those of the reset seed.
+     - minor
+     - ``EC_FREEZE`` and ``TAIL_STEP`` are taken in slot cycle 3 of slot s, the
+       reset ``PN_SEED`` is 0x0089 with its rule stated, 0x7FFF's figures are
+       named as such, and ``POLE``, ``TAIL_EN`` and ``PN_SEED`` are taken at QUIET
+       entry in the register map too.
+     - the model's directed checks in ``make model-test``
+   * - E8
+     - The study's claims did not match its run. The converged ERLE with the tail
+       was said to be within 0.02 dB of the figure without it, but c_tail at seed
+       7 with 0x7FFF was 0.24 dB higher. "Every 32-symbol sum within +-8" picks
+       0x0089 for aligned blocks and 0x0253 for sliding windows, and the PN-seed
+       sweep was not in the run.
+     - minor
+     - The specification quotes the run's worst cases, says aligned 32-symbol
+       blocks, and gives the sweep's range over ten seeds on c1000_open, 43.5 dB
+       (0x7FFF) to 52.5 dB (0x0253).
+     - ``make twin-tail``
+   * - E9
+     - The phase-1 strobe of an LMS slot never comes, so the slot never ends and
+       FAIL follows. The tail's update lands at a slot boundary that never comes,
+       so ``HEK_TAIL_GAIN`` after the FAIL is undefined.
+     - minor
+     - The update stays pending and lands at the next slot start, whenever that
+       comes. Until then k_p and t_p read as before.
+     - the model's directed checks in ``make model-test``
+   * - E10
+     - A cut slot between L + 98 and L + 32866 was said to leave k_p undefined,
+       although k_p is only written in slot L + 32867 and is 0 until then.
+     - minor
+     - A cut slot before L + 32867 leaves k_p at 0, and only a cut in slot
+       L + 32867 leaves it undefined.
+     - the model's directed checks in ``make model-test``
+   * - E11
+     - A small ``TAIL_STEP`` (0 to about 4) drives k_p into its 24-bit limit, while
+       t_p keeps adding the step times u and leaves k_p * u, by up to 67 LSB over
+       200,000 slots at pole 5.
+     - minor
+     - When the step of k_p saturates, t_p's correction of that slot is skipped
+       for that phase.
+     - the model's directed checks in ``make model-test``
+   * - E12
+     - A gate wait starts at the slot start where the CONVERGE timeout falls due.
+       One section of the specification takes the timeout, because no wait was
+       running before that slot start, and another lets the start of the wait
+       win.
+     - minor
+     - One sentence in the gate's specification (CONVERGE and DATA): a wait that
+       starts there wins, and the timeout stays due.
+     - none, a text fix
+
+The review of rows H1 to H8 also checked cases that held. The master transmits the PCS symbols
 throughout CONVERGE, and its TX does not depend on its equalizer, so the reload at
 m_c + 8,192 leaves the slave's DATA untouched. With ``PEER_BLOCKS`` at its least
 legal value of 547 (35,008 >= 35,004 for L = 1), the silent stretch at the start
@@ -458,3 +632,11 @@ master before the window opens stays 7,936 - 2d. The window now falls after the
 and A_p reaches at most 256 * 2,048 = 524,288, which fits in its 20 bits. In the
 specification and the verification plan, every other 1,024 is the residual check's
 16 blocks or a timeout unit, and the old window's 768 appears nowhere else.
+
+The review of rows E1 to E12 also worked through cases that held: the load's
+scaling and the NORM table, the widths at the load, the fit of the products on
+the FFE's multipliers, the slot numbers at L = 0 and 7, the warm start and its
+timing for nonzero seeds, the drift of t_p against k_p * u at step 14, HOLD,
+9-cycle slots after the load, readback, and the far end mid-probe. It did not
+read the RTL or the model, did not synthesize the tail, and did not work through
+a timing phase step with the tail on.
