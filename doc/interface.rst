@@ -647,8 +647,8 @@ a tail, seed 7, far end on from HOLD entry, either at the cable table's own leve
      - -0.01
      - -0.01
 
-The reset step 15 keeps the loss under 0.5 dB on every cable with a margin of
-0.37 dB. With the far end silent the converged ERLE with the tail is never more
+At the reset step 15 the loss is at most 0.13 dB, well under the 0.5 dB
+allowed. With the far end silent the converged ERLE with the tail is never more
 than 0.01 dB below the figure without it on the cables without a tail beyond the
 span (``make twin-tail``, three seeds, both PN seeds).
 
@@ -684,9 +684,8 @@ the first 256 filter pairs that adds at most -93 dB of the echo with the reset
 ``PN_SEED`` (0x0089), and -80 dB with 0x7FFF (``make twin-tail``, fixed-point
 tail).
 
-A large ADC offset is not fully removed. The rounded decay keeps the sum of u
-over the window within rounding of its ideal value, but a small share of the
-offset still reaches k_p. On the short cable with the reset ``PN_SEED``, a raw
+A large ADC offset is not fully removed. Rounding the decay takes out most of
+the drift of u, but a small share of the offset still reaches k_p. On the short cable with the reset ``PN_SEED``, a raw
 offset of 300 LSB leaves k_p at 0.005 LSB and costs 2.1 dB of initial ERLE
 (76.8 against 78.8 dB), and 600 LSB leaves 0.011 LSB and costs 6.4 dB (72.7
 against 79.1 dB), about -74 dB of the echo. Truncating shifts would leave 0.013
@@ -704,8 +703,8 @@ Second, the largest partial sum of v over the window grows with 1 / a, so P_p
 saturates partway through the window once the raw DC offset reaches a few
 hundred LSB. With ``PN_SEED`` 0x0089 that happens from 1,127 LSB at pole 12
 down to 466 LSB at pole 15, and with 0x7FFF from 939 down to 352 LSB (``make
-twin-tail``, rows reach). A saturated P_p leaves a false tail on any cable. The correlation part of k_p also
-saturates at only 1.0 LSB at pole 15. Firmware should keep ``POLE`` at 11 or
+twin-tail``, rows reach). A saturated P_p leaves a false tail on any cable. The
+correlation part of k_p also saturates at only 1.0 LSB at pole 15. Firmware should keep ``POLE`` at 11 or
 below unless the line is known to need a slower pole and the DC offset is small.
 
 Choice of the tail
