@@ -685,7 +685,14 @@ the first 256 filter pairs that adds at most -93 dB of the echo with the reset
 tail).
 
 A large ADC offset is not fully removed. Rounding the decay takes out most of
-the drift of u, but a small share of the offset still reaches k_p. On the short cable with the reset ``PN_SEED``, a raw
+the drift of u, but a small share of the offset still reaches k_p through C_p.
+The load pass's constant 32,865 is 2^30/32,671 rounded, 8.8e-6 low, so Q_p
+comes out that fraction of the offset low and C_p carries about 0.29 LSB per
+LSB of raw offset, which the gain takes with the factor 2 - a. Taking the QUIET
+window's offset out of the samples before the product does not help, because
+the error sits in C_p. A more exact constant would, at the price of a longer
+constant multiply on one of the load pass's thinnest timing paths, and it was
+not changed. On the short cable with the reset ``PN_SEED``, a raw
 offset of 300 LSB leaves k_p at 0.005 LSB and costs 2.1 dB of initial ERLE
 (76.8 against 78.8 dB), and 600 LSB leaves 0.011 LSB and costs 6.4 dB (72.7
 against 79.1 dB), about -74 dB of the echo. Truncating shifts would leave 0.013
