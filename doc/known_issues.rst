@@ -19,15 +19,17 @@ and reports them without failing.
      - reason
    * - ``probe_init`` on c1000_open (45 dB initial and 55 dB converged ERLE)
      - The open 1,000 m line discharges slowly, so about -30 dB of the echo energy
-       falls after the 96-symbol span. The initial ERLE is 23.3 dB, the residual
-       check fails on every attempt and CONVERGE is never reached. The TDR result is
-       right (lag 159, +32 LSB). A one-pole tail beyond the span was studied on the
-       double-precision twin (``make twin-tail``) and not built: the buildable form,
-       with its gain taken from the last four taps of each phase, reached 35.7 dB,
-       and a least-squares gain from the cable table, which no gain rule can beat,
-       39.6 dB. The cable table itself stops at 128 symbols, so part of the open
-       line's echo is missing from it. The channel was not changed to meet the
-       target.
+       falls after the 96-symbol span. The cable table holds this echo for 307
+       symbols, until what is left out is below -80 dB of its energy. The initial
+       ERLE is 19.8 dB with seeds 7, 11 and 13, the residual check fails on every
+       attempt and CONVERGE is never reached. The TDR result is right (lag 159, +32
+       LSB). A one-pole tail beyond the span was studied on the double-precision
+       twin (``make twin-tail``) and not built: the buildable form, with its gain
+       taken from the last four taps of each phase, reached 35.7 dB, and a
+       least-squares gain from the cable table, which no gain rule can beat,
+       39.6 dB. Both study figures were taken with the earlier table, which stopped
+       at 128 symbols, and have not been repeated on the current one. The channel
+       was not changed to meet the target.
 
 Features not built yet
 ----------------------
@@ -85,7 +87,7 @@ Weaknesses
   rather than on the far end, because the study switches the residual check off
   to reach HOLD at all on that cable.
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
-  the target, and on short 56.6 to 56.9 dB.
+  the target, and on short 56.8 to 57.2 dB.
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.

@@ -77,15 +77,15 @@ register defaults unless the test sets a field. The cable models are those of
 | cell area | at most 100,000 NAND2 | 94,192 NAND2 (94.2%) | `make synth` |
 | setup slack at 75 MHz, slow corner, before layout | not negative | +0.51 ns with ideal clocks and wires by fan-out, +2.05 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
-| initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 72.5 (72.5, 72.6), c300_stub 77.7 (75.4, 78.0), short 69.3 (70.3, 70.6), c_tail 64.5 (64.2, 64.6), c1000_open 23.3 dB | `make test TEST=probe_init CABLE=... SEED=...` |
-| ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.3 (59.4, 60.3), c300_stub 60.6 (59.4, 60.7), short 56.8 (56.6, 56.9), c_tail 55.7 (55.9, 55.3) dB, c1000_open not reached | `make test TEST=probe_init CABLE=... SEED=...` |
-| initial ERLE with a 0.37 LSB offset and an echo 20 dB below full scale | at least 45 dB | 71.1 dB | `make test TEST=dc_fraction CABLE=c1000 SEED=23` |
-| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 5,401, 29.9 dB, 0 errors in 200,056 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
-| slave mode, c1000 -100 ppm | as above | DATA after 6,491, 30.0 dB, 0 errors in 200,071 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
-| slave mode, c300_stub +100 ppm | as above | DATA after 5,263, 34.1 dB, 0 errors in 200,057 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 5,844, SNR 34.6 dB (master 34.8 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, short -100 ppm | as above | slave DATA after 5,909, SNR 36.6 dB (master 35.0 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
-| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 5,359 and 7,488, SNR 30.2 and 30.0 dB (master 31.7 and 31.5 dB, DATA 52,083 and 52,097 symbols after its own probe), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
+| initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 75.5 (75.7, 76.3), c300_stub 77.4 (76.2, 78.7), short 69.6 (70.6, 70.6), c_tail 64.6 (64.3, 64.7) dB, c1000_open 19.8 (19.8, 19.8) dB, missed | `make test TEST=probe_init CABLE=... SEED=...` |
+| ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.6 (59.6, 60.1), c300_stub 60.5 (59.9, 60.4), short 56.8 (57.2, 56.8), c_tail 55.7 (55.9, 55.3) dB, c1000_open not reached, missed | `make test TEST=probe_init CABLE=... SEED=...` |
+| initial ERLE with a 0.37 LSB offset and an echo 20 dB below full scale | at least 45 dB | 70.5 dB | `make test TEST=dc_fraction CABLE=c1000 SEED=23` |
+| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 5,441, 29.8 dB, 0 errors in 200,081 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
+| slave mode, c1000 -100 ppm | as above | DATA after 6,491, 30.0 dB, 0 errors in 200,079 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
+| slave mode, c300_stub +100 ppm | as above | DATA after 5,505, 34.3 dB, 0 errors in 200,087 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 5,825, SNR 34.6 dB (master 34.8 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, short -100 ppm | as above | slave DATA after 5,903, SNR 36.6 dB (master 35.0 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
+| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 5,397 and 6,341, SNR 30.2 and 30.0 dB (master 31.7 and 31.5 dB, DATA 52,047 and 52,099 symbols after its own probe), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points at 0 ppm, and 16 of 16 on c1000 at +100 and -100 ppm | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | RTL line and branch coverage over the single-instance suite | at least 90% each | 98.2% of lines (910 of 927), 92.6% of branches (515 of 556) | `make coverage` |
 | formal proofs | every one passes | 9 of 9 tasks, and the bound properties hold in the simulated run | `make formal` |
