@@ -30,6 +30,14 @@ and reports them without failing.
        39.6 dB. Both study figures were taken with the earlier table, which stopped
        at 128 symbols, and have not been repeated on the current one. The channel
        was not changed to meet the target.
+   * - ``strobe_glitch`` on short, seed 4 (residual stream against the reference model)
+     - With the current short table the test's extra strobe in LOAD falls in the
+       load-pass slot and cuts it. For that pair the reference model takes the DC
+       register from ``dc_seed``, while the block's residuals keep the value from
+       before, so here they read one Q.8 unit below the model's from then on. The
+       specification does not say whether a cut load pass sets the DC register, so
+       it has to decide which side changes. The suite list does not mark this test
+       as known, so ``make test`` fails on it.
 
 Features not built yet
 ----------------------
