@@ -34,10 +34,12 @@ and reports them without failing.
      - With the current short table the test's extra strobe in LOAD falls in the
        load-pass slot and cuts it. For that pair the reference model takes the DC
        register from ``dc_seed``, while the block's residuals keep the value from
-       before, so here they read one Q.8 unit below the model's from then on. The
-       specification does not say whether a cut load pass sets the DC register, so
-       it has to decide which side changes. The suite list does not mark this test
-       as known, so ``make test`` fails on it.
+       before, so here they read one Q.8 unit below the model's. Run on with
+       ``+KEEP_GOING=1``, 76 residuals differ, all by that unit and all before the
+       DC loop of the next QUIET has settled, and the rest of the test agrees,
+       later load passes included. The specification does not say whether a cut
+       load pass sets the DC register, so it has to decide which side changes. The
+       suite list does not mark this test as known, so ``make test`` fails on it.
 
 Features not built yet
 ----------------------
