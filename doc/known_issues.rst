@@ -19,8 +19,9 @@ and reports them without failing.
      - reason
    * - ``probe_init`` on c1000_open (45 dB initial and 55 dB converged ERLE)
      - The open 1,000 m line discharges slowly, so about -30 dB of the echo energy
-       falls after the 96-symbol span. Without a tail the initial ERLE is 19.8 dB
-       on the complete cable table, the residual check fails on every attempt and
+       falls after the 96-symbol span. The cable table holds this echo for 307
+       symbols, until what is left out is below -80 dB of its energy. Without a
+       tail the initial ERLE is 19.8 dB with seeds 7, 11 and 13, the residual check fails on every attempt and
        CONVERGE is never reached. The TDR result is right (lag 159, +32 LSB). The
        one-pole tail of the specification (section Echo tail) is not built yet. In
        the twin (``make twin-tail``) it reaches 48.0 dB initial with the reset
@@ -36,6 +37,16 @@ and reports them without failing.
        at +100 ppm with seed 1 fail this way at the slave's DATA entry. The
        figures of the measured results that depend on the time of DATA entry
        were taken before the gate.
+   * - ``strobe_glitch`` on short, seed 4 (residual stream against the reference model)
+     - With the current short table the test's extra strobe in LOAD falls in the
+       load-pass slot and cuts it. For that pair the reference model takes the DC
+       register from ``dc_seed``, while the block's residuals keep the value from
+       before, so here they read one Q.8 unit below the model's. Run on with
+       ``+KEEP_GOING=1``, 76 residuals differ, all by that unit and all before the
+       DC loop of the next QUIET has settled, and the rest of the test agrees,
+       later load passes included. The specification does not say whether a cut
+       load pass sets the DC register, so it has to decide which side changes. The
+       suite list does not mark this test as known, so ``make test`` fails on it.
 
 Features not built yet
 ----------------------
@@ -158,7 +169,7 @@ Weaknesses
   their P_p saturates at a raw offset of 352 to 1,127 LSB, which leaves a false
   tail (``make twin-tail``, rows reach).
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
-  the target, and on short 56.6 to 56.9 dB.
+  the target, and on short 56.8 to 57.2 dB.
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.
