@@ -325,8 +325,8 @@ gives for each phase T_p = sum over j of (word[2j+p] >>> 8). Then
 
 Q_p is 32,768 times the period's DC estimate d. (D_p/32671 in units of 1/32768
 LSB, the constant 32,865 being 2^30/32,671 rounded.) The next slot (L + 32866) is
-the load pass, which writes word[k] = sat28(2*(word[k] + C_p)) for every tap and
-sets the DC register to
+the load pass, which writes word[k] = sat28(2*(word[k] + C_p)) for every tap and,
+unless its slot is cut (see Cut slots), sets the DC register to
 
     dc_seed = sat20((Q_0 + Q_1 + 128) >>> 8)
 
@@ -760,8 +760,10 @@ cut. This is always a spacing violation, so the phase ends at the next slot star
 The pass of a cut slot stops with the slot and delivers no estimate. est is then
 zero for both samples of its pair, even in a filter slot, and the slot has no
 update cycles. A cut correlation, sum or load pass leaves the bank words undefined
-until the first correlation pass of the next attempt. A cut TDR slot ends the scan
-without a result, so ``TDR_DONE`` is not set and ``HEK_TDR`` keeps its value.
+until the first correlation pass of the next attempt. A cut load pass does not take
+``dc_seed``. The DC register and dc_acc keep their values, and both residuals of its
+pair use the old dc. A cut TDR slot ends the scan without a result, so ``TDR_DONE``
+is not set and ``HEK_TDR`` keeps its value.
 
 Gears
 ~~~~~
