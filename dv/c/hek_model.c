@@ -146,9 +146,10 @@ static void strobe(struct hek_model *m, int data) {
   m->strobe_phase = 1 - p;
   if (m->hooks.sample) m->hooks.sample(m, m->hooks.user, p, y, m->phase);
 
-  /* A filter slot's phase-0 residual waits for the pass, which a cut slot
-     never finishes, so the sample is held until slot cycle 8 or the cut. */
-  if (p == 0 && m->filter_slot && early) {
+  /* The phase-0 residual of a filter slot or the load-pass slot waits for the
+     pass, which a cut slot never finishes, so the sample is held until slot
+     cycle 8 or the cut. */
+  if (p == 0 && (m->filter_slot || m->seed_slot) && early) {
     m->held = 1;
     m->held_y = y;
     m->est_used[0] = m->est[0];

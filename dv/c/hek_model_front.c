@@ -174,8 +174,9 @@ static void tdr_publish(struct hek_model *m) {
 }
 
 /* A slot cut short by an extra strobe: no estimate for its pair and no update
-   cycles. A cut correlation, sum or load pass leaves the words undefined, and
-   a cut TDR slot ends the scan without a result. */
+   cycles. A cut correlation, sum or load pass leaves the words undefined, a cut
+   load pass leaves dc as it was, and a cut TDR slot ends the scan without a
+   result. */
 void hek_m_cut(struct hek_model *m) {
   long long a = m->attempt;
   int latency = m->latency;
@@ -183,6 +184,11 @@ void hek_m_cut(struct hek_model *m) {
   m->tdr_pending = 0;
   if (m->attempt_active && a >= latency + HEK_CORR_FIRST + 1 && a <= latency + HEK_LOAD_PASS) {
     m->words_undefined = 1;
+  }
+  if (m->seed_slot) {
+    m->dc = m->dc_kept;
+    m->dc_acc = m->dc_acc_kept;
+    m->seed_slot = 0;
   }
 }
 
@@ -193,6 +199,7 @@ void hek_m_slot_dsp(struct hek_model *m) {
   int latency = m->latency;
   int settle = (int)hek_field(m->resid, HEK_RESID_SETTLE_EXP_MASK, HEK_RESID_SETTLE_EXP_SHIFT);
 
+  m->seed_slot = 0;
   m->cut = 0;
   m->tdr_pending = 0;
   m->filter_previous = m->filter_slot;
@@ -214,8 +221,12 @@ void hek_m_slot_dsp(struct hek_model *m) {
 
   if (m->phase != PH_LOAD || !m->attempt_active) return;
   if (a == latency + HEK_SUM_PASS) sum_pass(m);
-  /* dc_seed applies from the residuals of the load-pass slot's own pair */
+  /* dc_seed applies from the residuals of the load-pass slot's own pair. The
+     old value is kept until the pair closes, because a cut takes it back. */
   if (a == latency + HEK_LOAD_PASS && m->sums_ready) {
+    m->seed_slot = 1;
+    m->dc_kept = m->dc;
+    m->dc_acc_kept = m->dc_acc;
     m->dc = m->dc_seed;
     m->dc_acc = (int64_t)m->dc_seed * 4096;
   }

@@ -261,6 +261,9 @@ struct hek_model {
   int64_t corr_q[2];
   int64_t corr_c[2];
   int32_t dc_seed;
+  int seed_slot;
+  int32_t dc_kept;
+  int64_t dc_acc_kept;
   int sums_ready;
   long long loaded_slot;
   int tdr_best_k;

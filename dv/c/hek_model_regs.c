@@ -196,6 +196,9 @@ static uint32_t reg_value(const struct hek_model *m, int index, uint32_t *unknow
       value = ((uint32_t)m->agc_code & HEK_AGC_DC_CODE_MASK) |
               (((uint32_t)m->dc << HEK_AGC_DC_DC_SHIFT) & HEK_AGC_DC_DC_MASK);
       if (!m->agc_known) *unknown |= HEK_AGC_DC_CODE_MASK;
+      /* dc_seed is taken back if the load-pass slot is cut, which we learn
+         only at its phase-1 strobe, so dc is not predicted in that slot */
+      if (m->seed_slot) *unknown |= HEK_AGC_DC_DC_MASK;
       break;
     case HEK_MSE:
       value = (uint32_t)m->mse & HEK_MSE_MSE_MASK;

@@ -49,6 +49,8 @@ static int got[MAX_SLOTS];
 static long long got_count;
 static unsigned long long rng_state;
 static int pcs_symbol;
+static long long extra_strobe;
+static int last_data;
 
 /* observed */
 static int dac[MAX_SLOTS];
@@ -88,6 +90,9 @@ static int err_of[MAX_SLOTS];
 static int y_of[MAX_SLOTS][2];
 static int res_of[MAX_SLOTS][2];
 static int est_of[MAX_SLOTS][2];
+/* samples in the model's own pairing, which an extra strobe shifts */
+static int fed_y[MAX_SLOTS][2];
+static long long fed;
 static long long step_at[STEP_KEEP];
 static int step_dir[STEP_KEEP];
 static long long step_count;
@@ -239,7 +244,9 @@ static void drain(void) {
 
 static void run_cycle(void) {
   int strobe = strobes_on && cycle == next_strobe;
+  int extra = strobes_on && !strobe && cycle == extra_strobe;
   int data = 0;
+  if (extra) data = last_data;
   if (strobe) {
     int p = (int)(strobes & 1);
     long long n = strobes >> 1;
@@ -252,9 +259,14 @@ static void run_cycle(void) {
     } else {
       next_strobe = cycle + 5;
     }
+    last_data = data;
   }
-  hek_model_cycle(strobe, data, pcs_symbol);
-  hek_twin_cycle(strobe, data, pcs_symbol);
+  if (strobe || extra) {
+    if ((fed >> 1) < MAX_SLOTS) fed_y[fed >> 1][fed & 1] = data;
+    fed++;
+  }
+  hek_model_cycle(strobe || extra, data, pcs_symbol);
+  hek_twin_cycle(strobe || extra, data, pcs_symbol);
   if (strobe) {
     hek_model_truth(true_echo);
     hek_twin_truth(true_echo);
@@ -288,6 +300,9 @@ static void start_over(void) {
   cycle = 0;
   strobes = 0;
   next_strobe = 3;
+  extra_strobe = -1;
+  last_data = 0;
+  fed = 0;
   strobes_on = 1;
   next_pair_delta = 0;
   latency = 1;
@@ -1697,6 +1712,144 @@ static void test_data_hold(int role) {
 }
 
 /* a slot cut short by an extra strobe: no estimate, no update, no TDR result */
+/* dc_seed of an attempt from its raw samples and symbols, as the sum pass forms it */
+static int seed_reference(long long p0, int conv_latency) {
+  long long word[TAPS];
+  long long sum_y[2] = {0, 0};
+  long long q[2];
+  long long n;
+  long long seed;
+  int k;
+  int p;
+  memset(word, 0, sizeof(word));
+  for (n = conv_latency + 97; n <= conv_latency + 32863; n++) {
+    for (p = 0; p < 2; p++) {
+      int y = y_of[p0 + n][p];
+      sum_y[p] += y;
+      for (k = p; k < TAPS; k += 2) {
+        word[k] += (long long)y * x_of(p0 + n - 1 - conv_latency - k / 2);
+        if (word[k] > (1LL << 27) - 1) word[k] = (1LL << 27) - 1;
+        if (word[k] < -(1LL << 27)) word[k] = -(1LL << 27);
+      }
+    }
+  }
+  for (p = 0; p < 2; p++) {
+    long long t = 0;
+    long long d;
+    for (k = p; k < TAPS; k += 2) t += word[k] >> 8;
+    d = 32672 * sum_y[p] - 256 * t;
+    q[p] = (d * 32865 + (1LL << 29)) >> 30;
+  }
+  seed = (q[0] + q[1] + 128) >> 8;
+  if (seed > (1 << 19) - 1) seed = (1 << 19) - 1;
+  if (seed < -(1 << 19)) seed = -(1 << 19);
+  return (int)seed;
+}
+
+/* the DC loop of QUIET over the residuals of slots first to last */
+static long long quiet_dc(long long acc, long long first, long long last, int *bad) {
+  long long s;
+  int p;
+  for (s = first; s <= last; s++) {
+    if (slot_phase[s] != 1) continue;
+    for (p = 0; p < 2; p++) {
+      long long dc = acc >> 12;
+      if (res_of[s][p] != 256 * fed_y[s][p] - dc) (*bad)++;
+      acc += ((long long)res_of[s][p] * 4096) >> 6;
+    }
+  }
+  return acc;
+}
+
+/* The load pass takes dc_seed into dc and dc_acc. Cut by an extra strobe, it
+   takes nothing, and both residuals of its pair use the old dc. */
+static void test_cut_load(void) {
+  long long p0;
+  long long q0;
+  long long load;
+  long long acc;
+  long long s;
+  int seed;
+  int dc;
+  int bad = 0;
+  int p;
+  unsigned value;
+  unsigned mask;
+
+  /* uncut */
+  start_over();
+  offset = 2.3;
+  noise = 3.0;
+  echo[0] = 200.0;
+  echo[5] = -90.0;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  load = p0 + latency + 32866;
+  run_to_slot(load + 1);
+  seed = seed_reference(p0, latency);
+  printf("load pass: dc_seed %d (%.4f LSB), offset %.2f\n", seed, seed / 256.0, offset);
+  CHECK(hek_model_loaded_slot() == latency + 32866 && hek_model_dc() == seed,
+        "uncut load pass: loaded at %lld, dc %d, dc_seed %d", hek_model_loaded_slot(),
+        hek_model_dc(), seed);
+  for (p = 0; p < 2; p++) {
+    CHECK(res_of[load][p] == 256 * y_of[load][p] - seed,
+          "uncut load pass, phase %d: res %d, 256 * y - dc_seed is %d", p, res_of[load][p],
+          256 * y_of[load][p] - seed);
+  }
+
+  /* cut by an extra strobe two cycles into the slot */
+  start_over();
+  offset = 2.3;
+  noise = 3.0;
+  echo[0] = 200.0;
+  echo[5] = -90.0;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(1, 100);
+  q0 = phase_start[1];
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  acc = quiet_dc(0, q0, p0 - 1, &bad);
+  dc = (int)(acc >> 12);
+  load = p0 + latency + 32866;
+  run_to_slot(load - 1);
+  CHECK(hek_model_dc() == dc && bad == 0,
+        "first QUIET: dc %d, DC loop gives %d, %d residuals off", hek_model_dc(), dc, bad);
+  seed = seed_reference(p0, latency);
+  CHECK(seed != dc, "dc_seed equals the QUIET dc (%d), so the cut cannot show", seed);
+  run_to_slot(load);
+  extra_strobe = cycle + 1;
+  run_to_slot(load + 1);
+  run(20);
+  CHECK(hek_model_phase() == 7 && hek_model_cause() == 6 && hek_model_loaded_slot() < 0,
+        "cut load pass: phase %d cause %d, loaded at %lld", hek_model_phase(),
+        hek_model_cause(), hek_model_loaded_slot());
+  value = read_reg(HEK_AGC_DC, &mask, NULL);
+  CHECK(hek_model_dc() == dc && ((int)value >> 12) == dc && (mask & HEK_AGC_DC_DC_MASK) != 0,
+        "cut load pass: dc %d, HEK_AGC_DC dc %d, expected %d (dc_seed %d)", hek_model_dc(),
+        (int)value >> 12, dc, seed);
+  for (p = 0; p < 2; p++) {
+    CHECK(res_of[load][p] == 256 * fed_y[load][p] - dc,
+          "cut load pass, phase %d: res %d, 256 * y - dc is %d", p, res_of[load][p],
+          256 * fed_y[load][p] - dc);
+  }
+
+  /* dc_acc kept its low bits: the next QUIET goes on from it */
+  run_until_phase(1, 200000);
+  q0 = phase_start[1];
+  s = q0 + 63;
+  run_to_slot(s + 1);
+  bad = 0;
+  quiet_dc(acc, q0, s, &bad);
+  CHECK(bad == 0 && (acc & 0xFFF) != 0,
+        "next QUIET: %d residuals off the DC loop from the kept dc_acc (low bits 0x%03llx)", bad,
+        acc & 0xFFF);
+}
+
 static void test_cut_slot(void) {
   long long p0;
   long long cut;
@@ -1785,6 +1938,7 @@ int main(void) {
   test_startup(1);
   test_startup(0);
   test_startup(7);
+  test_cut_load();
   test_lms_slots();
   test_equalizer_start();
   test_link();
