@@ -24,7 +24,21 @@ SYNTH_SOURCES := $(PACKAGES) $(wildcard rtl/$(SYNTH_TOP).sv rtl/$(SYNTH_TOP)_*.s
 SYNTH_KEEP :=
 endif
 
-.PHONY: check-units synth-units pnr
+.PHONY: check-units synth-units pnr tools-check
+
+# Every tool that the CI stages call must be on PATH, and Yosys must carry its
+# SystemVerilog reader. A missing one fails here, before any stage starts.
+CI_TOOLS := verilator verilator_coverage slang gatesyn poppy sby yosys yices-smt2 bitwuzla
+
+tools-check:
+	@missing=0; for tool in $(CI_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; missing=1; }; \
+	done; \
+	if command -v yosys > /dev/null && ! yosys -p 'help read_slang' > /dev/null 2>&1; then \
+	  echo "yosys has no read_slang" >&2; missing=1; \
+	fi; \
+	exit $$missing
+	@echo "tools-check: $(CI_TOOLS) found, yosys reads SystemVerilog"
 
 check-units:
 	@if [ -n "$(MISSING)" ]; then echo "missing units: $(MISSING)"; exit 1; fi
