@@ -89,8 +89,9 @@ Weaknesses
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.
-- ``make test`` runs in Verilator. The same testbench builds in the simulator named
-  in ``tools/README.rst`` with ``SIM=poppy``, which was run for single tests only.
+- ``make test`` runs in Verilator. The same testbench builds in the simulator, whose
+  name and ``SIM`` value are given in ``tools/README.rst``, and it was run there for
+  single tests only.
 - Coverage is measured on the single-instance testbench only. The link testbench's
   tests are not in it.
 - The single-instance tests end HOLD after two loud blocks of the channel's

@@ -2,7 +2,7 @@
 #   make test                                    the suite in dv/tests/suite.txt
 #   make test TEST=link CABLE=c1000 PPM=-100 SEED=3
 #   make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3    two blocks back to back (dv/tb/hek_tb2.sv)
-#   make test SIM=poppy TEST=reset_apb           one test in the team simulator (tools/tools.mk)
+#   make test SIM=... TEST=reset_apb             one test in the simulator (name and SIM value in tools/README.rst)
 
 SIM ?= verilator
 TEST ?=
