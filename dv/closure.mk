@@ -2,37 +2,66 @@
 
 COV_DIR := $(BUILD)/cov
 COV_BIN := $(COV_DIR)/obj/V$(TB_TOP)
+COV_LINK_BIN := $(COV_DIR)/obj2/V$(TB2_TOP)
 COV_MIN ?= 90
 PROPERTY_SRC := $(sort $(wildcard dv/formal/hek_*_props.sv))
 BIND_SRC := $(PROPERTY_SRC) dv/cov/hek_cover.sv dv/cov/hek_cover_bind.sv
+COV_DEPS := $(RTL_F) $(RTL_SRC) $(TB_INC) $(DPI_OBJ) $(BIND_SRC) dv/formal/hek_props.svh \
+  dv/cov/hek_cov_main.cpp dv/cov/hek_cov.vlt
 
+# Suite lines of the coverage run. Every line of the single-instance testbench runs,
+# and of the link testbench every start-order test and link2 on c1000 at +100 ppm.
+# Run one by one on the coverage build, the other link2 lines, slave_alone,
+# master_alone and three sweep points reached no RTL line, branch or cover point
+# that these missed, and the 56 sweep points alone would take about three times as
+# long as the chosen lines.
+COV_LINK_LINES := ^(order_[a-z_]+ .*|link2 c1000 \+100)$$
+
+# Both testbenches are built with the same flags and bind files. Each hek_top
+# instance of the link testbench counts towards the same RTL lines and branches,
+# because the report sums a point over its instances.
 VERILATOR_COV_FLAGS := --cc --exe --build --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-ZERODLY --timescale 1ps/1ps --x-initial unique --x-assign unique --top-module $(TB_TOP) \
+  -Wno-ZERODLY --timescale 1ps/1ps --x-initial unique --x-assign unique \
   --build-jobs $(JOBS) --coverage-line --coverage-user
 
-$(COV_BIN): $(RTL_F) $(RTL_SRC) $(TB_SRC) $(TB_INC) $(DPI_OBJ) $(BIND_SRC) dv/formal/hek_props.svh \
-  dv/cov/hek_cov_main.cpp dv/cov/hek_cov.vlt
-	@mkdir -p $(COV_DIR)
-	verilator $(VERILATOR_COV_FLAGS) -Mdir $(COV_DIR)/obj +incdir+dv/tb +incdir+dv/formal dv/cov/hek_cov.vlt \
-	  -f $(RTL_F) $(TB_SRC) $(BIND_SRC) $(abspath dv/cov/hek_cov_main.cpp) $(abspath $(DPI_OBJ)) \
-	  -LDFLAGS -lm > $(COV_DIR)/build.log 2>&1 || { tail -40 $(COV_DIR)/build.log; exit 1; }
+# build top, folder, sources
+define cov_build
+@mkdir -p $(2)
+@rm -f $(2)/V$(1)
+verilator $(VERILATOR_COV_FLAGS) --top-module $(1) -CFLAGS -DHEK_COV_TOP=V$(1) -Mdir $(2) \
+  +incdir+dv/tb +incdir+dv/formal dv/cov/hek_cov.vlt -f $(RTL_F) $(3) $(BIND_SRC) \
+  $(abspath dv/cov/hek_cov_main.cpp) $(abspath $(DPI_OBJ)) -LDFLAGS -lm > $(2)/build.log 2>&1 \
+  || { tail -40 $(2)/build.log; exit 1; }
+endef
+
+# Verilator's own make does not see the C objects change, so the old binary goes first
+$(COV_BIN): $(COV_DEPS) $(TB_SRC)
+	$(call cov_build,$(TB_TOP),$(COV_DIR)/obj,$(TB_SRC))
+
+$(COV_LINK_BIN): $(COV_DEPS) $(TB2_SRC)
+	$(call cov_build,$(TB2_TOP),$(COV_DIR)/obj2,$(TB2_SRC))
 
 .PHONY: coverage coverage-build coverage-report formal
-coverage-build: $(COV_BIN)
+coverage-build: $(COV_BIN) $(COV_LINK_BIN)
 
-# The report is written even when a test fails, and the target then fails. The link
-# testbench's tests are left out: the coverage build is of the single testbench.
-coverage: $(COV_BIN)
+# The report is written even when a test fails, and the target then fails.
+coverage: $(COV_BIN) $(COV_LINK_BIN)
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs && mkdir -p $(COV_DIR)/data
-	@awk '$$1 !~ /$(TB2_TEST_REGEX)/' dv/tests/suite.txt > $(COV_DIR)/suite.txt
-	@COV_BIN=$(abspath $(COV_BIN)) COV_DATA=$(abspath $(COV_DIR)/data) \
+	@awk '{ line = $$1 " " $$2 " " $$3 } $$1 !~ /$(TB2_TEST_REGEX)/ || line ~ /$(COV_LINK_LINES)/' \
+	  dv/tests/suite.txt > $(COV_DIR)/suite.txt
+	@COV_BIN=$(abspath $(COV_BIN)) COV_LINK_BIN=$(abspath $(COV_LINK_BIN)) \
+	  COV_LINK_TESTS='$(TB2_TEST_REGEX)' COV_DATA=$(abspath $(COV_DIR)/data) \
 	  dv/scripts/run_suite.sh dv/cov/run_test.sh $(COV_DIR)/suite.txt $(COV_DIR)/logs $(JOBS); \
 	  suite=$$?; \
 	  $(MAKE) --no-print-directory coverage-report || exit 1; \
 	  exit $$suite
 
+# every line of the run's suite must have left its coverage file
 coverage-report:
-	@ls $(COV_DIR)/data/*.dat > /dev/null 2>&1 || { echo "no coverage data in $(COV_DIR)/data"; exit 1; }
+	@test -s $(COV_DIR)/suite.txt || { echo "no suite file in $(COV_DIR)"; exit 1; }
+	@missing=$$(grep -v '^\s*#' $(COV_DIR)/suite.txt | awk 'NF >= 5 { print $$1 "_" $$2 "_" $$3 "_" $$4 }' \
+	  | while read -r tag; do test -s $(COV_DIR)/data/$$tag.dat || echo $$tag; done); \
+	  test -z "$$missing" || { echo "no coverage data of" $$missing; exit 1; }
 	verilator_coverage -write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
 	python3 dv/cov/cov_report.py $(COV_DIR)/merged.dat dv/cov/exclusions.txt \
 	  $(COV_DIR)/report.txt --minimum $(COV_MIN)
