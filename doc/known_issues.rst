@@ -92,8 +92,16 @@ Weaknesses
 - ``make test`` runs in Verilator. The same testbench builds in the simulator, whose
   name and ``SIM`` value are given in ``tools/README.rst``, and it was run there for
   single tests only.
-- Coverage is measured on the single-instance testbench only. The link testbench's
-  tests are not in it.
+- The coverage run takes 10 of the 71 link testbench lines (every start-order test
+  and ``link2`` on c1000 at +100 ppm) to keep CI near half an hour. The other
+  ``link2`` lines, the lone-end tests and three sweep points reached nothing more
+  when they were run on the coverage build, but the other 53 sweep points were not
+  run there.
+- Line and branch coverage hardly tells the link tests apart from the
+  single-instance ones. They added 4 lines, 6 branch arms and one unit cover
+  point, because the single-instance tests run the same statements with smaller
+  counts (HOLD ends after 2 loud blocks there). No plan cover point marks HOLD's
+  full count of 548.
 - The single-instance tests end HOLD after two loud blocks of the channel's
   far-end source (``PEER_BLOCKS`` = 2). The full count of 548 runs only in the link
   testbench.
@@ -111,7 +119,11 @@ Weaknesses
   alone first (1.7 minutes), because their time limit is wall time and the lane
   proofs ran out of it twice when they shared the cores. The suite (19.8 minutes),
   coverage (16.5) and the unit tests with the mutants (21.7) then run side by side.
-  Each run writes its stage times to ``build/ci/times.txt``.
+  Each run writes its stage times to ``build/ci/times.txt``. That run predates the
+  link lines in the coverage run. They add about two thirds to its test time (1,438
+  seconds against 2,250 for the single-instance lines in one run of ``make -j2
+  coverage JOBS=3``), and a second build runs beside the first. A CI run with them
+  has not been timed.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish.

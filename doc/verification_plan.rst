@@ -273,20 +273,48 @@ model against the single-ended channel and against a direct sum.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench once more in Verilator with line
-and branch coverage and the cover points, runs every line of the suite that belongs
-to the single-instance testbench on it (listed known failures included, since they
-still run most of their test; the link testbench's lines are left out), merges the coverage files and writes
-``build/cov/report.txt``. Only ``rtl/`` is counted. The testbench, the models and
-the property files are left out. The target fails below 90% of the lines or of the
-branches, when a plan cover point is not hit and not listed, when an exclusion no
-longer matches anything, or when a test outside the known failures fails.
+``make coverage`` builds both top-level testbenches once more in Verilator with
+line and branch coverage and the cover points, runs suite lines on them, merges
+the coverage files and writes ``build/cov/report.txt``. Only ``rtl/`` is counted.
+The testbenches, the models and the property files are left out. The link
+testbench holds two ``hek_top`` instances, and the report adds up each point over
+its instances, so a line counts as hit when either block runs it. The target
+fails below 90% of the lines or of the branches, when a plan cover point is not
+hit and not listed, when an exclusion no longer matches anything, when a suite
+line leaves no coverage file, or when a test outside the known failures fails.
+
+Every line of the single-instance testbench runs, listed known failures included,
+since they still run most of their test. Of the link testbench, the run takes
+every start-order test and ``link2`` on c1000 at +100 ppm. These are the tests in
+which HOLD waits for the full 548 loud blocks of a real slave's probe, a slave arms
+on a master's probe rather than on the channel's stand-in, and a retrain starts
+from either end. We ran every link line except the sweep, and three sweep points,
+one by one on the coverage build and compared each with the single-instance data.
+The other three ``link2`` lines, ``slave_alone``, ``master_alone`` and the sweep
+points reached no line, branch or cover point that the chosen lines missed, so
+they are left out with the rest of the sweep, whose 56 points would take about
+three times as long as the chosen lines. ``COV_LINK_LINES`` in ``dv/closure.mk``
+picks the lines.
+
+The link tests add little to the line and branch figures. Over the
+single-instance tests they reach 4 more lines (``hek_timing``), 6 more branch arms
+(``hek_timing``, ``hek_probe``, ``hek_ecctl`` and ``hek_rxfront``) and the unit
+cover point ``c_slave_rearmed``, because the single-instance tests already run
+the same statements with smaller counts. For example, HOLD there ends after 2 loud
+blocks instead of 548, on the same lines.
 
 A line counts as hit when every statement block that lists it was run, and a
 branch is one arm of an ``if``, a ``case`` or a ``?:``. The report gives the figures
-by unit and lists the lines and branch arms that were not reached. On two jobs the
-whole target took about 10 minutes, of which about 2.5 went to the build. On six
-jobs of a shared machine it took 16.5 minutes.
+by unit and lists the lines and branch arms that were not reached.
+
+On three jobs of a machine shared with other builds (a load of 8 to 16), the
+target took 35.5 minutes with the two builds side by side (``make -j2 coverage
+JOBS=3``), of which 14.5 went to the builds. That run also had ``slave_alone`` and
+``master_alone``, which were dropped afterwards. In it the single-instance lines
+took 2,250 seconds of test time and the chosen link lines 1,438, so the link lines
+add about two thirds to the test time. ``strobe_glitch`` on short with seed 4
+failed in that run on a one-LSB residual mismatch at cycle 1,863,980, so the
+figures below lack the rest of that test, and the target itself failed.
 
 Exclusions and cover points that are still waiting for a test are listed with their
 reason in ``dv/cov/exclusions.txt``. A line or branch may be excluded only when it
@@ -329,28 +357,30 @@ target.
      - 88.6% (62 of 70)
    * - ``hek_ecctl``
      - 99.1% (114 of 115)
-     - 89.7% (104 of 116)
+     - 90.5% (105 of 116)
    * - ``hek_ffe``
-     - 100.0% (123 of 123)
+     - 98.4% (121 of 123)
      - 94.2% (81 of 86)
    * - ``hek_lanes``
      - 100.0% (8 of 8)
      - 100.0% (16 of 16)
    * - ``hek_probe``
      - 95.9% (140 of 146)
-     - 96.5% (110 of 114)
+     - 98.2% (112 of 114)
    * - ``hek_regs``
      - 98.9% (184 of 186)
      - 100.0% (14 of 14)
    * - ``hek_rxfront``
      - 100.0% (75 of 75)
-     - 87.2% (75 of 86)
+     - 89.5% (77 of 86)
    * - ``hek_timing``
-     - 94.8% (73 of 77)
-     - 98.1% (53 of 54)
+     - 100.0% (77 of 77)
+     - 100.0% (54 of 54)
    * - all units
-     - 98.2% (910 of 927)
-     - 92.6% (515 of 556)
+     - 98.4% (912 of 927)
+     - 93.7% (521 of 556)
+
+Every one of the 59 plan cover points was hit.
 
 Formal proofs
 -------------
@@ -366,8 +396,8 @@ with other builds, the whole target took 2:29, of which the two lane proofs took
 Each property file in ``dv/formal`` is bound to its unit and holds every property
 twice: as a clocked ``assert property`` of one expression for the proof, because
 the proof's reader takes no sequences, and as concurrent SVA for simulation. The
-coverage build binds the same files, so the concurrent forms are checked in every
-test of the suite as well. Where a unit relies on another unit's behaviour, its
+coverage builds bind the same files, so the concurrent forms are checked in every
+test of the coverage run as well. Where a unit relies on another unit's behaviour, its
 proof assumes it, and the other unit's proof asserts the same thing.
 
 .. list-table:: Proofs of ``make formal``
@@ -464,7 +494,7 @@ check this in simulation, and no proof of ``hek_rxfront`` states it yet.
 Not covered yet
 ---------------
 
-The link testbench's tests are not in the coverage figures, the synthesized
-netlist runs only ``reset_apb`` and ``retries`` (``make gls``), and the link phase
-sweep at 100 ppm runs on c1000 only. The known issues list these with their
+The synthesized netlist runs only ``reset_apb`` and ``retries`` (``make gls``),
+and the link phase sweep at 100 ppm runs on c1000 only. The coverage run leaves
+out most link lines and the phase sweep. The known issues list these with their
 reasons.

@@ -55,7 +55,7 @@ The interface specification is `doc/interface.rst`, the register header
 | `make mutants` | the planted test bugs of `dv/mutants` |
 | `make unit` | the unit testbenches of every unit |
 | `make model-test`, `make line-test` | directed checks of the reference model, self-test of the two-ended line |
-| `make coverage` | the suite on a coverage build, at least 90% of RTL lines and branches, and the plan's cover points |
+| `make coverage` | the suite on coverage builds of both testbenches (the link testbench's start orders and one `link2` line), at least 90% of RTL lines and branches, and the plan's cover points |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, then their properties in one simulated test |
 | `make pnr` | synthesis, then layout of the whole design for IHP SG13G2 and its sign-off check (not in CI) |
 | `make eq` | equivalence of the routed netlist with the RTL (not in CI) |
@@ -87,7 +87,7 @@ register defaults unless the test sets a field. The cable models are those of
 | two blocks, short -100 ppm | as above | slave DATA after 5,909, SNR 36.6 dB (master 35.0 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
 | two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 5,359 and 7,488, SNR 30.2 and 30.0 dB (master 31.7 and 31.5 dB, DATA 52,083 and 52,097 symbols after its own probe), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points at 0 ppm, and 16 of 16 on c1000 at +100 and -100 ppm | `make test` (lines `sweep2_0` to `sweep2_7`) |
-| RTL line and branch coverage over the single-instance suite | at least 90% each | 98.2% of lines (910 of 927), 92.6% of branches (515 of 556) | `make coverage` |
+| RTL line and branch coverage over both testbenches (every single-instance line, the start orders and `link2` on c1000 at +100 ppm) | at least 90% each | 98.4% of lines (912 of 927), 93.7% of branches (521 of 556), every plan cover point hit (`strobe_glitch` on short failed in that run) | `make coverage` |
 | formal proofs | every one passes | 9 of 9 tasks, and the bound properties hold in the simulated run | `make formal` |
 | layout of the whole design (34,596 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 45,993 cells, 833,494 um2, 67.3% of a 1,322,450 um2 die | `make pnr` |
 | setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.00 ns slow, +4.24 ns fast | `make pnr` |
