@@ -290,10 +290,11 @@ which HOLD waits for the full 548 loud blocks of a real slave's probe, a slave a
 on a master's probe rather than on the channel's stand-in, and a retrain starts
 from either end. We ran every link line except the sweep, and three sweep points,
 one by one on the coverage build and compared each with the single-instance data.
-The other three ``link2`` lines, ``slave_alone``, ``master_alone`` and the sweep
-points reached no line, branch or cover point that the chosen lines missed, so
-they are left out with the rest of the sweep, whose 56 points would take about
-three times as long as the chosen lines. ``COV_LINK_LINES`` in ``dv/closure.mk``
+The other three ``link2`` lines, ``slave_alone``, ``master_alone`` and the three
+sweep points reached no line, branch or cover point that the chosen lines missed,
+so they are left out with the rest of the sweep, whose 56 points would take about
+three times as long as the chosen lines. The other 53 sweep points were not run on
+the coverage build. ``COV_LINK_LINES`` in ``dv/closure.mk``
 picks the lines.
 
 The link tests add little to the line and branch figures. Over the
