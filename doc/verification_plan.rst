@@ -292,8 +292,8 @@ from either end. We ran every link line except the sweep, and three sweep points
 one by one on the coverage build and compared each with the single-instance data.
 The other three ``link2`` lines, ``slave_alone``, ``master_alone`` and the three
 sweep points reached no line, branch or cover point that the chosen lines missed,
-so they are left out with the rest of the sweep, whose 56 points would take about
-three times as long as the chosen lines. The other 53 sweep points were not run on
+so they are left out with the rest of the sweep, whose 56 points would take more
+than twice as long as the chosen lines. The other 53 sweep points were not run on
 the coverage build. ``COV_LINK_LINES`` in ``dv/closure.mk``
 picks the lines.
 

@@ -13,7 +13,7 @@ COV_DEPS := $(RTL_F) $(RTL_SRC) $(TB_INC) $(DPI_OBJ) $(BIND_SRC) dv/formal/hek_p
 # and of the link testbench every start-order test and link2 on c1000 at +100 ppm.
 # Run one by one on the coverage build, the other link2 lines, slave_alone,
 # master_alone and three sweep points reached no RTL line, branch or cover point
-# that these missed, and the 56 sweep points alone would take about three times as
+# that these missed, and the 56 sweep points alone would take more than twice as
 # long as the chosen lines.
 COV_LINK_LINES := ^(order_[a-z_]+ .*|link2 c1000 \+100)$$
 
