@@ -25,6 +25,9 @@ package hek_pkg;
   localparam int unsigned SlotIndexWidth = 16;
   localparam int unsigned LatencyWidth = 3;
   localparam int unsigned AgcCodeWidth = 6;
+  localparam int unsigned TailPoleWidth = 4;
+  localparam int unsigned TailStepWidth = 4;
+  localparam int unsigned TailGainWidth = 16;
 
   // startup schedule, in slots from the first PROBE slot
   localparam int unsigned LeadInSlots = 96;
@@ -113,6 +116,7 @@ package hek_pkg;
     logic attempt_start;
     logic converge_start;
     logic energy_restart;
+    logic quiet_entry;
     logic [SlotIndexWidth-1:0] slot_index;
     logic [LatencyWidth-1:0] conv_latency;
     logic role;
@@ -220,6 +224,12 @@ package hek_pkg;
     logic signed [CoefWidth-1:0] data;
   } hek_coef_rsp_t;
 
+  // echo tail gains for readback, k_1 above k_0
+  typedef struct packed {
+    logic signed [TailGainWidth-1:0] k1;
+    logic signed [TailGainWidth-1:0] k0;
+  } hek_tail_gain_t;
+
   // configuration, from hek_regs
   typedef struct packed {
     logic role;
@@ -247,6 +257,9 @@ package hek_pkg;
     logic [2:0] backoff_width;
     logic [7:0] backoff_unit;
     hek_gears_t ec_gears;
+    logic tail_en;
+    logic [TailPoleWidth-1:0] tail_pole;
+    logic [TailStepWidth-1:0] tail_step;
     hek_gears_t ffe_gears;
     hek_gears_t dfe_gears;
     logic [3:0] kp_shift;
@@ -316,6 +329,8 @@ package hek_pkg;
   localparam logic [7:0] RegCoefData = 8'h60;
   localparam logic [7:0] RegDcCfg = 8'h64;
   localparam logic [7:0] RegPeer = 8'h68;
+  localparam logic [7:0] RegTail = 8'h70;
+  localparam logic [7:0] RegTailGain = 8'h74;
 
   localparam logic [31:0] IdValue = 32'h4845_4B01;
 
@@ -323,6 +338,8 @@ package hek_pkg;
   localparam hek_gears_t EcGearsReset = '{g2: 8'h0D, g1: 8'hCC, g0: 8'hAB};
   localparam hek_gears_t FfeGearsReset = '{g2: 8'h06, g1: 8'hC4, g0: 8'hA2};
   localparam hek_gears_t DfeGearsReset = '{g2: 8'h06, g1: 8'hC4, g0: 8'hA2};
+  localparam logic [TailPoleWidth-1:0] TailPoleReset = 4'd5;
+  localparam logic [TailStepWidth-1:0] TailStepReset = 4'd14;
 
   localparam hek_cfg_t CfgReset = '{
       role: 1'b0,
@@ -350,6 +367,9 @@ package hek_pkg;
       backoff_width: 3'd4,
       backoff_unit: 8'd64,
       ec_gears: EcGearsReset,
+      tail_en: 1'b1,
+      tail_pole: TailPoleReset,
+      tail_step: TailStepReset,
       ffe_gears: FfeGearsReset,
       dfe_gears: DfeGearsReset,
       kp_shift: 4'd3,
@@ -357,7 +377,7 @@ package hek_pkg;
       agc_init: 6'd16,
       agc_blocks: 8'd64,
       agc_target: 10'd500,
-      pn_seed: 15'h7FFF,
+      pn_seed: 15'h0089,
       dc_shift: 4'd14,
       peer_blocks: 10'd548,
       peer_timeout: 4'd4,
@@ -399,5 +419,17 @@ package hek_pkg;
     logic carry;
     logic signed [2*EqWidth-4:0] value;
   } hek_detector_t;
+
+  // The echo tail borrows the FFE's two multipliers from PROBE to LOAD. Each product
+  // is a[i] * b[i], and the FFE returns their sum a cycle after a valid request.
+  typedef struct packed {
+    logic valid;
+    logic signed [FfeCoefWidth-1:0] a1;
+    logic signed [EqWidth-1:0] b1;
+    logic signed [FfeCoefWidth-1:0] a0;
+    logic signed [EqWidth-1:0] b0;
+  } hek_mul_req_t;
+
+  localparam int unsigned MulSumWidth = FfeCoefWidth + EqWidth + 1;
 
 endpackage

@@ -25,6 +25,7 @@ module hek_regs
     input  hek_coef_rsp_t                        ec_coef_i,
     input  hek_coef_rsp_t                        ffe_coef_i,
     input  hek_coef_rsp_t                        dfe_coef_i,
+    input  hek_tail_gain_t                       tail_gain_i,
     output hek_cfg_t                             cfg_o,
     output hek_cmd_t                             cmd_o,
     output hek_coef_req_t                        coef_req_o,
@@ -210,6 +211,15 @@ module hek_regs
         read_data[31] = coef_valid_q;
         read_only = 1'b1;
       end
+      RegTail: begin
+        read_data[TailPoleWidth-1:0] = cfg_q.tail_pole;
+        read_data[8] = cfg_q.tail_en;
+        read_data[12+:TailStepWidth] = cfg_q.tail_step;
+      end
+      RegTailGain: begin
+        read_data = tail_gain_i;
+        read_only = 1'b1;
+      end
       RegDcCfg: begin
         read_data[3:0] = cfg_q.dc_shift;
       end
@@ -315,6 +325,11 @@ module hek_regs
           coef_select  = 1'b1;
           coef_index_d = pwdata_i[7:0];
           coef_bank_d  = hek_bank_e'(pwdata_i[9:8]);
+        end
+        RegTail: begin
+          cfg_d.tail_pole = pwdata_i[TailPoleWidth-1:0];
+          cfg_d.tail_en   = pwdata_i[8];
+          cfg_d.tail_step = pwdata_i[12+:TailStepWidth];
         end
         RegDcCfg: begin
           cfg_d.dc_shift = pwdata_i[3:0];

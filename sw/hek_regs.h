@@ -30,6 +30,8 @@
 #define HEK_COEF_DATA 0x60u
 #define HEK_DC_CFG 0x64u
 #define HEK_PEER 0x68u
+#define HEK_TAIL 0x70u
+#define HEK_TAIL_GAIN 0x74u
 
 /* Number of 32-bit words in the map. Every offset from HEK_REG_COUNT * 4 up to
    0xFC is unmapped and answers with PSLVERR. */
@@ -232,7 +234,7 @@
 /* HEK_PN_SEED */
 #define HEK_PN_SEED_PN_SEED_SHIFT 0
 #define HEK_PN_SEED_PN_SEED_MASK 0x00007FFFu
-#define HEK_PN_SEED_RESET 0x00007FFFu
+#define HEK_PN_SEED_RESET 0x00000089u
 
 /* HEK_COEF_SEL */
 #define HEK_COEF_SEL_INDEX_SHIFT 0
@@ -264,5 +266,20 @@
 #define HEK_PEER_SLAVE_QUIET_SHIFT 16
 #define HEK_PEER_SLAVE_QUIET_MASK 0x00FF0000u
 #define HEK_PEER_RESET 0x00204224u
+
+/* HEK_TAIL */
+#define HEK_TAIL_POLE_SHIFT 0
+#define HEK_TAIL_POLE_MASK 0x0000000Fu
+#define HEK_TAIL_EN_SHIFT 8
+#define HEK_TAIL_EN_MASK 0x00000100u
+#define HEK_TAIL_STEP_SHIFT 12
+#define HEK_TAIL_STEP_MASK 0x0000F000u
+#define HEK_TAIL_RESET 0x0000E105u
+
+/* HEK_TAIL_GAIN (K0 and K1 are signed) */
+#define HEK_TAIL_GAIN_K0_SHIFT 0
+#define HEK_TAIL_GAIN_K0_MASK 0x0000FFFFu
+#define HEK_TAIL_GAIN_K1_SHIFT 16
+#define HEK_TAIL_GAIN_K1_MASK 0xFFFF0000u
 
 #endif
