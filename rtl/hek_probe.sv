@@ -759,6 +759,7 @@ module hek_probe
   assign ctl_o.attempt_start = attempt_start_q;
   assign ctl_o.converge_start = converge_start_q;
   assign ctl_o.energy_restart = energy_restart_q;
+  assign ctl_o.quiet_entry = enter_quiet;
   assign ctl_o.slot_index = slot_index_q;
   assign ctl_o.conv_latency = conv_latency_q;
   assign ctl_o.role = role_q;
