@@ -18,6 +18,8 @@ module hek_ffe
     output hek_detector_t                    detector_o,
     output logic          [GearAgeWidth-1:0] age_o,
     input  hek_sym_t                         measure_sign_i,
+    input  hek_mul_req_t                     mul_req_i,
+    output logic signed   [ MulSumWidth-1:0] mul_sum_o,
     output hek_coef_rsp_t                    coef_rsp_o
 );
 
@@ -420,6 +422,14 @@ module hek_ffe
       factor[1] = detector_b;
       detector_extra = detector_b;
     end
+    // the echo tail's loan, only ever outside CONVERGE and DATA
+    if (mul_req_i.valid) begin
+      coef[0] = mul_req_i.a0;
+      coef[1] = mul_req_i.a1;
+      factor[0] = mul_req_i.b0;
+      factor[1] = mul_req_i.b1;
+      detector_extra = '0;
+    end
   end
   logic product_valid_q;
   logic product_first_q;
@@ -432,7 +442,7 @@ module hek_ffe
   logic out_data_q;
 
   always_ff @(posedge clk_i) begin
-    if (pass_q || insert) begin
+    if (pass_q || insert || mul_req_i.valid) begin
       product_q <= PairWidth'(coef[0]) * PairWidth'(factor[0])
           + PairWidth'(coef[1]) * PairWidth'(factor[1]) + PairWidth'(detector_extra);
     end
@@ -453,6 +463,8 @@ module hek_ffe
       product_q[DetectorShift+:DetectorWidth]
   );
 
+
+  assign mul_sum_o = product_q;
 
   assign acc_base = product_first_q ? AccWidth'(0) : acc_q;
   assign acc_d = acc_base + AccWidth'(product_q);
@@ -576,6 +588,10 @@ module hek_ffe
   `HEK_ASSERT(a_odd_tap_sat_low,
               updating && update_sum[1] < UpdateWidth'(WordMin) |-> tail_word[1] == WordMin)
   `HEK_ASSERT(a_capture_one_cycle, capture |=> !capture)
+  // the tail borrows the multipliers only while the equalizer has no pair to work on
+  `HEK_ASSERT(a_loan_idle, mul_req_i.valid |-> !pass_q && !insert && !pair_in && !deferred_q)
+  `HEK_ASSERT(a_loan_phase, mul_req_i.valid |-> ctl_i.phase inside {PhProbe, PhCorrelate, PhLoad})
+  `HEK_ASSERT_KNOWN(a_loan_known, mul_req_i.valid)
   `HEK_COVER(c_idle_turn, idle_turn && head_q == '0)
   `HEK_COVER(c_deferred_pair, insert && deferred_q)
   `HEK_COVER(c_main_tap_moved, reload && main_tap_move)

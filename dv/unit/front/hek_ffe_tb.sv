@@ -39,6 +39,8 @@ module hek_ffe_tb;
       .detector_o(detector),
       .age_o     (age),
       .measure_sign_i(measure_sign),
+      .mul_req_i('0),
+      .mul_sum_o(),
       .coef_rsp_o(coef_rsp)
   );
 
