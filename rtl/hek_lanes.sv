@@ -7,11 +7,12 @@ module hek_lanes
   import hek_pkg::*;
   import hek_ec_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  hek_lane_cmd_t lane_cmd_i,
-    output hek_lane_rsp_t lane_rsp_o,
-    output hek_echo_t     echo_o
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  hek_lane_cmd_t   lane_cmd_i,
+    input  hek_tail_start_t tail_i,
+    output hek_lane_rsp_t   lane_rsp_o,
+    output hek_echo_t       echo_o
 );
 
   `include "hek_assert.svh"
@@ -26,6 +27,7 @@ module hek_lanes
   logic signed [TreeWidth-1:0] tree_sum;
   logic signed [AccWidth-1:0] acc_q[2];
   logic signed [AccWidth-1:0] acc_base;
+  logic signed [TailStartWidth-1:0] acc_start;
   logic signed [AccWidth:0] acc_next;
   logic signed [WordWidth-1:0] operand_inverse;
 
@@ -152,8 +154,10 @@ module hek_lanes
   assign level4 = level3[0] + level3[1] + $signed(TreeWidth'(borrow[NumLanes-3]));
   assign tree_sum = level4 + level3[2] + $signed(TreeWidth'(borrow[NumLanes-2]));
 
-  // per-phase accumulators
-  assign acc_base = lane_cmd_i.acc_first ? AccWidth'(0) : acc_q[lane_cmd_i.acc_phase];
+  // per-phase accumulators, a filter pass starts from the phase's tail estimate
+  assign acc_start = lane_cmd_i.acc_phase ? tail_i.t1 : tail_i.t0;
+  assign acc_base = !lane_cmd_i.acc_first ? acc_q[lane_cmd_i.acc_phase]
+      : lane_cmd_i.acc_tail ? AccWidth'(acc_start) : AccWidth'(0);
   assign acc_next = (AccWidth + 1)'(acc_base) + (AccWidth + 1)'(tree_sum) + $signed(
       (AccWidth + 1)'(borrow[NumLanes-1])
   );
@@ -175,7 +179,8 @@ module hek_lanes
   assign echo_o.value = lane_cmd_i.echo_zero ? EstWidth'(0)
       : EstWidth'(acc_q[lane_cmd_i.echo_phase]);
 
-  // The accumulator holds at most 96 heads of 20 bits, which is exact in 27 bits.
+  // The accumulator holds at most 96 heads of 20 bits and a 20-bit tail estimate, which is
+  // exact in 27 bits.
   `HEK_ASSERT(a_acc_no_wrap, lane_cmd_i.tree_op != TreeOff && !$isunknown(acc_next)
                              |-> acc_next <= AccMax && acc_next >= AccMin)
   // A bank is written only at its tail and only while it shifts, and a product pass holds it.
@@ -184,6 +189,7 @@ module hek_lanes
               lane_cmd_i.tree_op == TreeProduct |-> lane_cmd_i.operand == '0 && !lane_cmd_i.first)
   `HEK_ASSERT(a_sign_once, (lane_cmd_i.plus & lane_cmd_i.minus) == '0)
   `HEK_ASSERT(a_select_loads, lane_cmd_i.tree_op == TreeSelect |-> lane_cmd_i.acc_first)
+  `HEK_ASSERT(a_tail_in_product, lane_cmd_i.acc_tail |-> lane_cmd_i.tree_op == TreeProduct)
   `HEK_ASSERT_KNOWN(a_cmd_known, {lane_cmd_i.shift, lane_cmd_i.alu_op, lane_cmd_i.tree_op})
   `HEK_ASSERT_KNOWN(a_echo_known, {echo_o.valid, echo_o.phase})
 
