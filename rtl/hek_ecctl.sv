@@ -19,6 +19,7 @@ module hek_ecctl
     input  hek_coef_req_t  coef_req_i,
     input  hek_lane_rsp_t  lane_rsp_i,
     output hek_lane_cmd_t  lane_cmd_o,
+    output hek_tail_ctl_t  tail_ctl_o,
     output hek_ec_status_t status_o,
     output hek_dc_seed_t   dc_seed_o,
     output hek_coef_rsp_t  coef_rsp_o
@@ -40,7 +41,7 @@ module hek_ecctl
 
   // widths of the period sums, load constants and LMS error
   localparam int unsigned SumWidth = WordWidth;
-  localparam int unsigned LoadWidth = 19;
+  localparam int unsigned LoadWidth = LoadConstWidth;
   localparam int unsigned ScaleShift = 25;
   localparam int unsigned ScaleWidth = ScaleShift + LoadWidth;
   localparam int unsigned SeedShift = 7;
@@ -554,6 +555,7 @@ module hek_ecctl
         step_d.cmd.tree_op   = TreeProduct;
         step_d.cmd.acc_phase = phase_next;
         step_d.cmd.acc_first = next_cycle < 3'd2;
+        step_d.cmd.acc_tail  = next_pass == PassFilter;
       end
       PassTdr: begin
         step_d.cmd.tree_op   = TreeSelect;
@@ -664,6 +666,15 @@ module hek_ecctl
 
   assign coef_rsp_o.valid = read_done_q;
   assign coef_rsp_o.data = CoefWidth'(read_target_q ? lane_rsp_i.acc1 : lane_rsp_i.acc0);
+
+  // echo tail
+  assign tail_ctl_o.symbol = hist_q[EcSpan];
+  assign tail_ctl_o.symbol_next = hist_q[EcSpan-1];
+  assign tail_ctl_o.correlate = plan_q == PassCorrelate;
+  assign tail_ctl_o.window_first = window_first_q;
+  assign tail_ctl_o.sample = sample_now;
+  assign tail_ctl_o.load0 = load_q[0];
+  assign tail_ctl_o.load1 = load_q[1];
 
   // status
   assign status_o.clip_over = clip_q > cfg_i.clip_limit;

@@ -69,6 +69,11 @@ hek_cfg_t cfg;
   hek_coef_rsp_t dfe_coef;
   hek_ec_pkg::hek_lane_cmd_t lane_cmd;
   hek_ec_pkg::hek_lane_rsp_t lane_rsp;
+  hek_ec_pkg::hek_tail_ctl_t tail_ctl;
+  hek_ec_pkg::hek_tail_start_t tail_start;
+  hek_tail_gain_t tail_gain;
+  hek_mul_req_t mul_req;
+  logic signed [MulSumWidth-1:0] mul_sum;
   logic ec_loaded;
   logic [AgcCodeWidth-1:0] agc_code;
   logic signed [DcWidth-1:0] dc;
@@ -127,15 +132,32 @@ hek_cfg_t cfg;
       .coef_req_i(coef_req),
       .lane_rsp_i(lane_rsp),
       .lane_cmd_o(lane_cmd),
+      .tail_ctl_o(tail_ctl),
       .status_o  (ec_status),
       .dc_seed_o (dc_seed),
       .coef_rsp_o(ec_coef)
+  );
+
+  hek_ectail u_ectail (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .slot_i    (slot),
+      .ctl_i     (ctl),
+      .cfg_i     (cfg),
+      .tail_ctl_i(tail_ctl),
+      .resid_i   (residual),
+      .loaded_i  (ec_loaded),
+      .mul_sum_i (mul_sum),
+      .mul_req_o (mul_req),
+      .start_o   (tail_start),
+      .gain_o    (tail_gain)
   );
 
   hek_lanes u_lanes (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .lane_cmd_i(lane_cmd),
+      .tail_i    (tail_start),
       .lane_rsp_o(lane_rsp),
       .echo_o    (echo)
   );
@@ -152,6 +174,8 @@ hek_cfg_t cfg;
       .detector_o    (detector),
       .age_o         (eq_age),
       .measure_sign_i(measure_sign),
+      .mul_req_i     (mul_req),
+      .mul_sum_o     (mul_sum),
       .coef_rsp_o    (ffe_coef)
   );
 
@@ -205,6 +229,7 @@ hek_cfg_t cfg;
       .ec_coef_i     (ec_coef),
       .ffe_coef_i    (ffe_coef),
       .dfe_coef_i    (dfe_coef),
+      .tail_gain_i   (tail_gain),
       .cfg_o         (cfg),
       .cmd_o         (cmd),
       .coef_req_o    (coef_req),
