@@ -35,7 +35,7 @@ case $group in
   probe)
     run hek_probe_tb "probe" "dv/unit/probe/hek_probe_tb.sv" "+verilator+seed+7 +test=all" ;;
   ec)
-    run tb_ec "lanes ecctl" "dv/unit/ec/tb_ec.sv" \
+    run tb_ec "lanes ecctl ectail ffe" "dv/unit/ec/tb_ec.sv" \
       "+seed=1 +latency=3 +dc=-500" "+seed=7 +latency=1 +window=0 +dc=900" ;;
   front)
     run hek_rxfront_tb "rxfront" "dv/unit/front/hek_rxfront_tb.sv" "+verilator+seed+1"

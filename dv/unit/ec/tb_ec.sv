@@ -4,6 +4,8 @@ module tb_ec;
   import hek_ec_pkg::*;
 
   localparam int MaxSlots = 110000;
+  // enough QUIET slots that the tail's warm start of 1,024 cycles ends before slot L + 97
+  localparam int QuietSlots = 30;
   localparam int ReadBoundSlots = 32;
   localparam int StoppedBoundCycles = 12;
   // the specification's bound with strobes stopped, which also holds for a request made
@@ -35,6 +37,17 @@ module tb_ec;
   hek_dc_seed_t dc_seed;
   hek_coef_rsp_t coef_rsp;
   hek_echo_t echo;
+  hek_tail_ctl_t tail_ctl;
+  hek_tail_start_t tail_start;
+  hek_tail_gain_t tail_gain;
+  hek_mul_req_t mul_req;
+  logic signed [MulSumWidth-1:0] mul_sum;
+  // the front end's DC register, which takes the seed at the load pulse and holds in LOAD
+  logic signed [DcWidth-1:0] front_dc = '0;
+
+  always @(posedge clk) begin
+    if (dc_seed.valid) front_dc <= dc_seed.value;
+  end
 
   always #5 clk = ~clk;
 
@@ -50,6 +63,7 @@ module tb_ec;
       .coef_req_i(coef_req),
       .lane_rsp_i(lane_rsp),
       .lane_cmd_o(lane_cmd),
+      .tail_ctl_o(tail_ctl),
       .status_o  (status),
       .dc_seed_o (dc_seed),
       .coef_rsp_o(coef_rsp)
@@ -59,8 +73,42 @@ module tb_ec;
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .lane_cmd_i(lane_cmd),
+      .tail_i    (tail_start),
       .lane_rsp_o(lane_rsp),
       .echo_o    (echo)
+  );
+
+  hek_ectail u_ectail (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .slot_i    (slot),
+      .ctl_i     (ctl),
+      .cfg_i     (cfg),
+      .tail_ctl_i(tail_ctl),
+      .resid_i   (resid),
+      .loaded_i  (status.loaded),
+      .mul_sum_i (mul_sum),
+      .mul_req_o (mul_req),
+      .start_o   (tail_start),
+      .gain_o    (tail_gain)
+  );
+
+  // the FFE lends its multipliers to the tail and sees no pair here
+  hek_ffe u_ffe (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ctl_i         (ctl),
+      .cfg_i         (cfg),
+      .eq_i          ('0),
+      .slicer_i      ('0),
+      .coef_req_i    (coef_req),
+      .ffe_o         (),
+      .detector_o    (),
+      .age_o         (),
+      .measure_sign_i('0),
+      .mul_req_i     (mul_req),
+      .mul_sum_o     (mul_sum),
+      .coef_rsp_o    ()
   );
 
   // run settings
@@ -70,6 +118,7 @@ module tb_ec;
   int hold_slots;
   int dc_offset;
   bit debug;
+  bit tail_on;
   int reset_cycles;
   bit front_muted;
   int reset_slot;
@@ -108,6 +157,18 @@ module tb_ec;
   bit tdr_expected_valid;
   int tdr_lag_expected;
   longint tdr_amp_expected;
+
+  // model of the echo tail, with the settings sampled at QUIET entry
+  bit model_enable;
+  int model_pole;
+  bit model_live;
+  longint model_unit;
+  longint model_sum[2];
+  longint model_gain[2];
+  longint model_state[2];
+  int tail_checks;
+  int tail_updates;
+  bit quiet_entry_next;
 
   // planned ADC clips, by pair index in the attempt and phase
   bit clip_planned;
@@ -162,7 +223,7 @@ module tb_ec;
       passed++;
     end else begin
       failed++;
-      if (failed < 20) $display("ERROR at %0t: %s", $time, what);
+      if (failed < 20 || debug) $display("ERROR at %0t: %s", $time, what);
     end
   endfunction
 
@@ -347,6 +408,118 @@ module tb_ec;
     return sum;
   endfunction
 
+  // decay(z) = z - (z >>> A) - (z >>> B), the B term left out for B = 0
+  function automatic longint tail_decay(longint value);
+    longint result;
+    hek_tail_pole_t pole;
+    pole = tail_pole(4'(model_pole));
+    result = value - (value >>> pole.shift_a);
+    if (pole.shift_b != 0) result -= value >>> pole.shift_b;
+    return result;
+  endfunction
+
+  function automatic longint sign_of(longint value);
+    return value > 0 ? 1 : value < 0 ? -1 : 0;
+  endfunction
+
+  // QUIET entry: settings, and u warm from x[32255] to x[32766] of the PN run from the seed
+  function automatic void tail_quiet_entry();
+    logic [14:0] state;
+    bit feedback;
+    model_enable = cfg.tail_en;
+    model_pole = int'(cfg.tail_pole);
+    model_live = 1'b0;
+    state = cfg.pn_seed;
+    model_unit = 0;
+    for (int m = 0; m < 32767; m++) begin
+      feedback = (state[14] ^ state[13]) || state == 0;
+      if (m >= 32255) begin
+        model_unit = saturate(tail_decay(model_unit) + (feedback ? 65536 : -65536), 24);
+      end
+      state = {state[13:0], feedback};
+    end
+  endfunction
+
+  function automatic longint tail_estimate(int phase);
+    if (!model_live) return 0;
+    return model_state[phase] >>> 8;
+  endfunction
+
+  // slot s of the attempt, applied when it ends
+  function automatic void tail_finish(int s);
+    int attempt;
+    longint unit_before;
+    hek_tail_pole_t pole;
+    pole = tail_pole(4'(model_pole));
+    attempt = slot_index[s] - latency;
+    unit_before = model_unit;
+    if (slot_phase[s] == PhProbe && slot_index[s] == 0) begin
+      model_gain[0] = 0;
+      model_gain[1] = 0;
+      model_live = 1'b0;
+    end
+
+    // products of pair s - 1 in the window
+    if (plan_of(s) == PlanCorrelate) begin
+      longint v;
+      v = saturate((model_unit + 512) >>> 10, 14);
+      for (int phase = 0; phase < 2; phase++) begin
+        longint product;
+        product = longint'(slot_y[s-1][phase]) * v;
+        model_sum[phase] = attempt == 98 ? product : saturate(model_sum[phase] + product, 32);
+      end
+    end
+
+    // gain in slot L + 32867
+    if (attempt == 32867 && slot_phase[s] == PhLoad && model_enable) begin
+      for (int phase = 0; phase < 2; phase++) begin
+        longint scaled;
+        longint constant;
+        longint gain;
+        scaled = saturate((model_sum[phase] + 32768) >>> 16, 14);
+        constant = load_const[phase];
+        gain = ((scaled * longint'(pole.norm)) >>> 3) + 4 * constant
+            - 2 * (constant >>> pole.shift_a);
+        if (pole.shift_b != 0) gain -= 2 * (constant >>> pole.shift_b);
+        model_gain[phase] = saturate(gain, 24);
+      end
+    end
+
+    // u[s]
+    if (slot_phase[s] inside {PhProbe, PhCorrelate, PhLoad, PhHold, PhConverge, PhData}
+        && slot_index[s] >= 97 + latency) begin
+      model_unit = saturate(
+          tail_decay(model_unit) + longint'(history(s - 97 - latency)) * 65536, 24);
+    end
+
+    // t_p[L + 32870] from the product, then LMS and t_p[s + 1]
+    if (attempt == 32870 && slot_phase[s] == PhLoad && model_enable) begin
+      longint v;
+      v = saturate((model_unit + 512) >>> 10, 14);
+      for (int phase = 0; phase < 2; phase++) begin
+        model_state[phase] = saturate((model_gain[phase] * v) >>> 6, 28);
+      end
+      model_live = 1'b1;
+    end
+    if (model_live && attempt >= 32870) begin
+      bit update;
+      update = plan_of(s) == PlanFilter && plan_of(s - 1) == PlanFilter
+          && (slot_phase[s-1] == PhConverge || slot_phase[s-1] == PhData)
+          && !slot_freeze[s] && model_enable;
+      for (int phase = 0; phase < 2; phase++) begin
+        longint sigma;
+        longint w;
+        sigma = update ? sign_of(slot_res[s-1][phase]) * sign_of(unit_before) : 0;
+        if (sigma != 0) tail_updates++;
+        model_gain[phase] = saturate(
+            model_gain[phase] + sigma * (longint'(1) <<< (16 - int'(cfg.tail_step))), 24);
+        w = saturate(model_state[phase] + sigma * (model_unit >>> cfg.tail_step), 28);
+        model_state[phase] = saturate(
+            tail_decay(w) + longint'(history(s + 1 - 97 - latency)) * model_gain[phase], 28);
+      end
+    end
+  endfunction
+
   // compare every bank word with the model, at slot cycle 0 before the first shift
   task automatic check_banks(string when);
     int errors;
@@ -513,6 +686,9 @@ module tb_ec;
   // The reset drops every pending estimate, residual and readback, the phase machine
   // returns to IDLE, and the banks are cleared with the head back at word 0.
   function automatic void flush_front();
+    model_live = 1'b0;
+    model_gain[0] = 0;
+    model_gain[1] = 0;
     for (int tap = 0; tap < NumEcTaps; tap++) word[tap] = 0;
     head = 0;
     sample_queue_y.delete();
@@ -555,7 +731,32 @@ module tb_ec;
     slot_phase[s] = phase;
     slot_len[s] = length;
     slot_freeze[s] = cfg.ec_freeze;
-    if (s > 0) finish_slot(s - 1);
+    if (s > 0) begin
+      finish_slot(s - 1);
+      tail_finish(s - 1);
+      check(longint'(tail_gain.k0) == model_gain[0] >>> 8
+            && longint'(tail_gain.k1) == model_gain[1] >>> 8, $sformatf(
+            "tail gains %0d %0d, expected %0d %0d (slot %0d)",
+            tail_gain.k0,
+            tail_gain.k1,
+            model_gain[0] >>> 8,
+            model_gain[1] >>> 8,
+            s - 1
+            ));
+      tail_checks++;
+      // u once it runs from slots, and t_p once it is set
+      if (slot_index[s-1] >= 96 + latency && slot_phase[s-1] != PhIdle && slot_phase[s-1] != PhQuiet) begin
+        check(longint'(u_ectail.unit_q) == model_unit, $sformatf(
+              "tail u is %0d, expected %0d (slot %0d)", u_ectail.unit_q, model_unit, s - 1));
+      end
+      if (model_live && slot_index[s-1] - latency >= 32872) begin
+        for (int phase = 0; phase < 2; phase++) begin
+          check(longint'($signed(u_ectail.wide_q[phase][TailStateWidth-1:0])) == model_state[phase],
+                $sformatf("tail t_%0d is %0d, expected %0d (slot %0d)", phase, $signed(
+                          u_ectail.wide_q[phase][TailStateWidth-1:0]), model_state[phase], s - 1));
+        end
+      end
+    end
     check_read_answer();
     front_muted = 1'b0;
     slots++;
@@ -568,12 +769,17 @@ module tb_ec;
     endcase
     slot_y[s][0] = make_sample(s, 0);
     slot_y[s][1] = make_sample(s, 1);
-    echo_expected[0].push_back(estimate(s, 0));
-    echo_expected[1].push_back(estimate(s, 1));
+    for (int phase = 0; phase < 2; phase++) begin
+      echo_expected[phase].push_back(estimate(s, phase) + (plan_of(
+                                     s) == PlanFilter ? tail_estimate(phase) : 0));
+    end
 
     ctl.phase = phase;
     ctl.slot_index = SlotIndexWidth'(index);
     ctl.attempt_start = phase == PhProbe && index == 0;
+    ctl.quiet_entry = quiet_entry_next;
+    if (quiet_entry_next) tail_quiet_entry();
+    quiet_entry_next = 1'b0;
     ctl.converge_start = phase == PhConverge && converge_slot == s;
     if (ctl.attempt_start) head = 0;
     if (plan_of(s) == PlanFilter && plan_of(s - 1) != PlanFilter) begin
@@ -613,6 +819,7 @@ module tb_ec;
       end
       step(cycle, cycle == 0, cycle == strobe0 || cycle == length - 1, cycle == length - 1);
       ctl.attempt_start  = 1'b0;
+      ctl.quiet_entry    = 1'b0;
       ctl.converge_start = 1'b0;
     end
   endtask
@@ -634,6 +841,17 @@ module tb_ec;
     reads_defined = 1'b0;
     last = latency + 32891 + filter_slots + hold_slots + converge_slots + data_slots;
     converge_slot = -1;
+
+    // QUIET first, whose entry samples the tail's settings and PN_SEED
+    cfg.tail_en = tail_on && draw(5) != 0;
+    cfg.tail_pole = 4'(draw(16));
+    cfg.tail_step = 4'(8 + draw(8));
+    cfg.pn_seed = draw(4) == 0 ? '0 : 15'(draw(32768));
+    quiet_entry_next = 1'b1;
+    for (int slot_number = 0; slot_number < QuietSlots; slot_number++) begin
+      run_slot(0, PhQuiet, pick_length(), 1'b0, 1'b0);
+    end
+
     // a reset ends the attempt, as the phase machine returns to IDLE
     while (index < last && !(reset_slot >= 0 && slots > reset_slot)) begin
       hek_phase_e phase;
@@ -737,6 +955,7 @@ module tb_ec;
     if (!$value$plusargs("window=%d", window)) window = 300;
     if (!$value$plusargs("dc=%d", dc_offset)) dc_offset = 0;
     if (!$value$plusargs("debug=%d", debug)) debug = 1'b0;
+    if (!$value$plusargs("tail=%d", tail_on)) tail_on = 1'b1;
     passed = 0;
     hold_slots = 0;
     failed = 0;
@@ -760,6 +979,15 @@ module tb_ec;
     tdr_slot = -1;
     clip_planned = 1'b0;
     clip_checks = 0;
+    model_live = 1'b0;
+    model_enable = 1'b0;
+    model_pole = 0;
+    model_unit = 0;
+    model_gain[0] = 0;
+    model_gain[1] = 0;
+    tail_checks = 0;
+    tail_updates = 0;
+    quiet_entry_next = 1'b0;
     for (int tap = 0; tap < NumEcTaps; tap++) word[tap] = 0;
     for (int tap = 0; tap < 2 * EcSpan; tap++) begin
       echo_tap[tap] = tap < 12 ? 14 - tap : 0;
@@ -774,6 +1002,7 @@ module tb_ec;
     cfg.ec_gears.g1 = '{dur: 4'd4, shift: 4'd12};
     cfg.ec_gears.g2 = '{dur: 4'd5, shift: 4'd15};
     cfg.check_shift = 4'd1;
+    cfg.tail_en = tail_on;
     ctl = '0;
     ctl.conv_latency = LatencyWidth'(latency);
     ctl.phase = PhIdle;
@@ -853,6 +1082,8 @@ module tb_ec;
     check(clip_checks >= 12, $sformatf("%0d clip checks", clip_checks));
 
     $display("ec: readbacks %0d, worst wait %0d slots", read_done, read_worst);
+    $display("ec: tail gains checked in %0d slots, %0d LMS steps", tail_checks, tail_updates);
+    check(!tail_on || tail_updates > 0, "the tail's LMS took steps");
     $display("ec: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "ec unit test failed");
     $finish;
