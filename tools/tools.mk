@@ -6,7 +6,7 @@ TECH_LEF := $(STDCELL_DIR)/lef/sg13g2_tech.lef
 CLOCK_GATE_CELL := sg13g2_lgcp_1
 CLOCK_GATE_MODULES :=
 SDC := syn/hek.sdc
-UNITS := hek_probe hek_rxfront hek_lanes hek_ecctl hek_ffe hek_dfe hek_timing hek_regs
+UNITS := hek_probe hek_rxfront hek_lanes hek_ecctl hek_ectail hek_ffe hek_dfe hek_timing hek_regs
 
 SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_TOP ?= $(TOP)
