@@ -5,11 +5,12 @@ module hek_lanes_props
   import hek_pkg::*;
   import hek_ec_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input hek_lane_cmd_t                 lane_cmd_i,
-    input hek_lane_rsp_t                 lane_rsp_o,
-    input logic signed   [WordWidth-1:0] bank_q    [NumLanes][BankDepth]
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input hek_lane_cmd_t                   lane_cmd_i,
+    input hek_tail_start_t                 tail_i,
+    input hek_lane_rsp_t                   lane_rsp_o,
+    input logic signed     [WordWidth-1:0] bank_q    [NumLanes][BankDepth]
 );
 
   // reference arithmetic in 32 bits, which no legal sum can reach
@@ -62,7 +63,17 @@ module hek_lanes_props
   logic acc_phase;
 
   assign acc_phase = lane_cmd_i.acc_phase;
-  assign expected_acc = (lane_cmd_i.acc_first ? ref_t'(0) : shadow_q[acc_phase]) + expected_tree;
+  // a filter pass starts from the phase's tail estimate
+  ref_t acc_start;
+
+  always_comb begin
+    acc_start = '0;
+    if (lane_cmd_i.acc_tail) begin
+      acc_start = ref_t'(acc_phase ? tail_i.t1 : tail_i.t0);
+    end
+  end
+
+  assign expected_acc = (lane_cmd_i.acc_first ? acc_start : shadow_q[acc_phase]) + expected_tree;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,7 +158,7 @@ module hek_lanes_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_cmd_i.shift |=> &tail_exact);
   // The accumulators are checked here only. Their proof did not finish within five
   // minutes, even at four lanes, and the bound follows from the command contract,
-  // because four adds of at most 24 * 2^19 stay below 2^26.
+  // because four adds of at most 24 * 2^19 on a tail estimate below 2^19 stay below 2^26.
   p_acc_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (
   `HEK_UNKNOWN(shadow_q[0])
@@ -169,6 +180,7 @@ bind hek_lanes hek_lanes_props u_lanes_props (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .lane_cmd_i(lane_cmd_i),
+    .tail_i    (tail_i),
     .lane_rsp_o(lane_rsp_o),
     .bank_q    (bank_q)
 );
