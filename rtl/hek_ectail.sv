@@ -166,6 +166,7 @@ module hek_ectail
   logic signed [TailSumWidth-1:0] wide_q[2];
   logic signed [TailGainQWidth-1:0] gain_q[2];
   logic signed [TailGainQWidth-1:0] gain_next[2];
+  logic gain_limited[2];
   logic [1:0] error_sign_q[2];
   logic error_live_q[2];
   logic [1:0] sigma_q[2];
@@ -412,7 +413,7 @@ module hek_ectail
       OpLms: begin
         addend = AluWidth'(unit_q >>> step_q);
         negative = sigma[0];
-        zero = !sigma[1];
+        zero = !sigma[1] || gain_limited[op_phase];
       end
       OpStateFirst, OpState: begin
         addend = AluWidth'(gain_next[op_phase]);
@@ -440,9 +441,23 @@ module hek_ectail
       decay_second = decay_first >>> shift_gap;
     end
   end
-  assign sum = base - AluWidth'(decay_first) - AluWidth'(decay_second) + (addend ^ $signed(
+  // The decay of u and t_p rounds each shift, (z + 2^(A-1)) >>> A being (z >>> A) plus bit
+  // A - 1 of z, so that bit only takes the place of the +1 that completes the subtraction.
+  // The load's shifts of C_p floor.
+  logic rounding;
+  logic keep_first;
+  logic keep_second;
+
+  assign rounding = op inside {OpUnit, OpStateFirst, OpState};
+  assign keep_first = !(rounding && decay_in[5'(pole.shift_a)-5'd1]);
+  assign keep_second = !(rounding && pole.shift_b != '0 && decay_in[5'(pole.shift_b)-5'd1]);
+  assign sum = base + ~AluWidth'(decay_first) + ~AluWidth'(decay_second) + (addend ^ $signed(
       {AluWidth{negative}}
   )) + $signed(
+      AluWidth'(keep_first)
+  ) + $signed(
+      AluWidth'(keep_second)
+  ) + $signed(
       AluWidth'(negative)
   );
 
@@ -516,6 +531,7 @@ module hek_ectail
         (TailGainQWidth + 1)'(step_down)
     );
     assign gain_next[p] = TailGainQWidth'(clamp(AluWidth'(gain_sum), TailGainQWidth));
+    assign gain_limited[p] = AluWidth'(gain_next[p]) != AluWidth'(gain_sum);
   end
 
   // The gain of the load, kept in wide_q, and the LMS step are written at the end of the
@@ -608,7 +624,12 @@ module hek_ectail
   longint exact;
   always_comb begin
     exact = longint'(base) + (negative ? -longint'(addend) : longint'(addend));
-    if (decay) begin
+    if (decay && rounding) begin
+      exact -= (longint'(base) + (64'sd1 <<< (pole.shift_a - 1))) >>> pole.shift_a;
+      if (pole.shift_b != '0) begin
+        exact -= (longint'(base) + (64'sd1 <<< (pole.shift_b - 1))) >>> pole.shift_b;
+      end
+    end else if (decay) begin
       exact -= longint'(base) >>> pole.shift_a;
       if (pole.shift_b != '0) begin
         exact -= longint'(base) >>> pole.shift_b;

@@ -339,7 +339,7 @@ package hek_pkg;
   localparam hek_gears_t FfeGearsReset = '{g2: 8'h06, g1: 8'hC4, g0: 8'hA2};
   localparam hek_gears_t DfeGearsReset = '{g2: 8'h06, g1: 8'hC4, g0: 8'hA2};
   localparam logic [TailPoleWidth-1:0] TailPoleReset = 4'd5;
-  localparam logic [TailStepWidth-1:0] TailStepReset = 4'd14;
+  localparam logic [TailStepWidth-1:0] TailStepReset = 4'd15;
 
   localparam hek_cfg_t CfgReset = '{
       role: 1'b0,
