@@ -168,6 +168,7 @@ module tb_ec;
   longint model_state[2];
   int tail_checks;
   int tail_updates;
+  int tail_saturations;
   bit quiet_entry_next;
 
   // planned ADC clips, by pair index in the attempt and phase
@@ -408,13 +409,15 @@ module tb_ec;
     return sum;
   endfunction
 
-  // decay(z) = z - (z >>> A) - (z >>> B), the B term left out for B = 0
+  // decay(z) = z - ((z + 2^(A-1)) >>> A) - ((z + 2^(B-1)) >>> B), no B term for B = 0
   function automatic longint tail_decay(longint value);
     longint result;
     hek_tail_pole_t pole;
     pole = tail_pole(4'(model_pole));
-    result = value - (value >>> pole.shift_a);
-    if (pole.shift_b != 0) result -= value >>> pole.shift_b;
+    result = value - ((value + (longint'(1) <<< (pole.shift_a - 1))) >>> pole.shift_a);
+    if (pole.shift_b != 0) begin
+      result -= (value + (longint'(1) <<< (pole.shift_b - 1))) >>> pole.shift_b;
+    end
     return result;
   endfunction
 
@@ -511,8 +514,16 @@ module tb_ec;
         longint w;
         sigma = update ? sign_of(slot_res[s-1][phase]) * sign_of(unit_before) : 0;
         if (sigma != 0) tail_updates++;
-        model_gain[phase] = saturate(
-            model_gain[phase] + sigma * (longint'(1) <<< (16 - int'(cfg.tail_step))), 24);
+        // a step of k_p that saturates leaves t_p without its correction
+        begin
+          longint gain_sum;
+          gain_sum = model_gain[phase] + sigma * (longint'(1) <<< (16 - int'(cfg.tail_step)));
+          model_gain[phase] = saturate(gain_sum, 24);
+          if (model_gain[phase] != gain_sum) begin
+            sigma = 0;
+            tail_saturations++;
+          end
+        end
         w = saturate(model_state[phase] + sigma * (model_unit >>> cfg.tail_step), 28);
         model_state[phase] = saturate(
             tail_decay(w) + longint'(history(s + 1 - 97 - latency)) * model_gain[phase], 28);
@@ -845,7 +856,7 @@ module tb_ec;
     // QUIET first, whose entry samples the tail's settings and PN_SEED
     cfg.tail_en = tail_on && draw(5) != 0;
     cfg.tail_pole = 4'(draw(16));
-    cfg.tail_step = 4'(8 + draw(8));
+    cfg.tail_step = 4'(draw(16));
     cfg.pn_seed = draw(4) == 0 ? '0 : 15'(draw(32768));
     quiet_entry_next = 1'b1;
     for (int slot_number = 0; slot_number < QuietSlots; slot_number++) begin
@@ -987,6 +998,7 @@ module tb_ec;
     model_gain[1] = 0;
     tail_checks = 0;
     tail_updates = 0;
+    tail_saturations = 0;
     quiet_entry_next = 1'b0;
     for (int tap = 0; tap < NumEcTaps; tap++) word[tap] = 0;
     for (int tap = 0; tap < 2 * EcSpan; tap++) begin
@@ -1082,7 +1094,8 @@ module tb_ec;
     check(clip_checks >= 12, $sformatf("%0d clip checks", clip_checks));
 
     $display("ec: readbacks %0d, worst wait %0d slots", read_done, read_worst);
-    $display("ec: tail gains checked in %0d slots, %0d LMS steps", tail_checks, tail_updates);
+    $display("ec: tail gains checked in %0d slots, %0d LMS steps, %0d of them saturated",
+             tail_checks, tail_updates, tail_saturations);
     check(!tail_on || tail_updates > 0, "the tail's LMS took steps");
     $display("ec: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "ec unit test failed");
