@@ -449,8 +449,14 @@ module hek_ectail
   logic keep_second;
 
   assign rounding = op inside {OpUnit, OpStateFirst, OpState};
-  assign keep_first = !(rounding && decay_in[5'(pole.shift_a)-5'd1]);
-  assign keep_second = !(rounding && pole.shift_b != '0 && decay_in[5'(pole.shift_b)-5'd1]);
+  logic [TailStateWidth-1:0] bit_first;
+  logic [TailStateWidth-1:0] bit_second;
+
+  // one-hot masks rather than indexed reads, so that an A or B of 0 reads a defined 0
+  assign bit_first = TailStateWidth'(1'b1) << (5'(pole.shift_a) - 5'd1);
+  assign bit_second = TailStateWidth'(1'b1) << (5'(pole.shift_b) - 5'd1);
+  assign keep_first = !(rounding && |($unsigned(decay_in) & bit_first));
+  assign keep_second = !(rounding && pole.shift_b != '0 && |($unsigned(decay_in) & bit_second));
   assign sum = base + ~AluWidth'(decay_first) + ~AluWidth'(decay_second) + (addend ^ $signed(
       {AluWidth{negative}}
   )) + $signed(
