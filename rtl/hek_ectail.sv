@@ -518,26 +518,34 @@ module hek_ectail
     end
   end
 
-  // k_p after the slot's LMS, sigma_p * 2^(16 - TAIL_STEP) added as a one-hot step, its
-  // complement and a carry when negative
-  logic [TailGainQWidth:0] gain_step;
+  // k_p after the slot's LMS. The step 2^(16 - TAIL_STEP) flips bit m = 16 - TAIL_STEP and
+  // every bit above it up to the first 0 (up) or 1 (down), so each phase needs only a
+  // prefix AND from bit m, and the sign bit's flip in the wrong direction saturates.
+  logic [TailGainQWidth-1:0] step_mask;
 
-  assign gain_step = (TailGainQWidth + 1)'(1'b1) << (5'(KShift) - 5'(step_q));
+  for (genvar i = 0; i < TailGainQWidth; i++) begin : g_step_mask
+    localparam logic [4:0] BitIndex = 5'(i);
+    assign step_mask[i] = BitIndex >= 5'(KShift) - 5'(step_q);
+  end
 
   for (genvar p = 0; p < 2; p++) begin : g_gain
     logic step_down;
-    logic [TailGainQWidth:0] change;
-    logic signed [TailGainQWidth:0] gain_sum;
-    assign step_down = sigma_q[p][1] && sigma_q[p][0];
-    assign change = (gain_step & {(TailGainQWidth + 1) {sigma_q[p][1]}})
-        ^ {(TailGainQWidth + 1) {step_down}};
-    assign gain_sum = (TailGainQWidth + 1)'(gain_q[p]) + $signed(
-        change
-    ) + $signed(
-        (TailGainQWidth + 1)'(step_down)
-    );
-    assign gain_next[p] = TailGainQWidth'(clamp(AluWidth'(gain_sum), TailGainQWidth));
-    assign gain_limited[p] = AluWidth'(gain_next[p]) != AluWidth'(gain_sum);
+    logic [TailGainQWidth-2:0] pass;
+    logic [TailGainQWidth-1:0] flip;
+    logic [TailGainQWidth-1:0] limit;
+    logic over_limit;
+
+    assign step_down = sigma_q[p][0];
+    assign pass = (gain_q[p][TailGainQWidth-2:0] ^ {(TailGainQWidth - 1) {step_down}})
+        | ~step_mask[TailGainQWidth-2:0];
+    assign flip[0] = sigma_q[p][1] && step_mask[0];
+    for (genvar i = 1; i < TailGainQWidth; i++) begin : g_flip
+      assign flip[i] = sigma_q[p][1] && step_mask[i] && &pass[i-1:0];
+    end
+    assign over_limit = flip[TailGainQWidth-1] && gain_q[p][TailGainQWidth-1] == step_down;
+    assign limit = {step_down, {(TailGainQWidth - 1) {!step_down}}};
+    assign gain_next[p] = $signed(over_limit ? limit : $unsigned(gain_q[p]) ^ flip);
+    assign gain_limited[p] = over_limit;
   end
 
   // The gain of the load, kept in wide_q, and the LMS step are written at the end of the
