@@ -464,7 +464,8 @@ proof assumes it, and the other unit's proof asserts the same thing.
      - 24 lanes, induction depth 2
    * - ``hek_lanes_tails``
      - The tail written by the first, add and load operations equals the saturated
-       result computed in 32 bits, so no word wraps.
+       result computed in 32 bits, so no word wraps. The load adds twice the head
+       to the operand, which carries twice C_p.
      - 24 lanes, checked on lane 0 (the lanes are identical), induction depth 2
    * - ``hek_ffe``
      - A bank holds or shifts by one word, and an LMS write moves a tap by at most
@@ -482,8 +483,11 @@ accumulators are checked in simulation only (``p_acc_exact`` and ``p_acc_adds`` 
 lanes. Their bound follows from the ``hek_ecctl`` proof, because four results of
 at most 24 * 2^19 stay below the 2^26 that the 27-bit accumulator holds.
 
-The lane proofs assume that no lane gets plus and minus together, which
-``hek_lanes`` asserts in simulation.
+The lane proofs assume that no lane gets plus and minus together, and that a
+load pass finds every head within 27 bits, which ``hek_lanes`` asserts in
+simulation. The second holds because a head then holds a correlation sum R[k] of
+32,767 raw 12-bit samples, at most 2048 * 32,767 in magnitude, which is below
+2^26.
 
 LOAD and HOLD wait on block results from ``hek_rxfront``, so their proofs assume
 how the results come. In LOAD and HOLD at most one result is counted in a slot,

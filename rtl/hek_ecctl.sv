@@ -549,7 +549,7 @@ module hek_ecctl
       end
       PassLoad: begin
         step_d.cmd.alu_op  = AluLoad;
-        step_d.cmd.operand = WordWidth'(load_q[phase_next]);
+        step_d.cmd.operand = WordWidth'(load_q[phase_next]) <<< 1;
       end
       PassFilter, PassSum: begin
         step_d.cmd.tree_op   = TreeProduct;

@@ -51,7 +51,6 @@ module hek_lanes
     logic overflow;
     logic keep;
     logic set;
-    logic [WordWidth-1:0] value;
     logic signed [WordWidth-1:0] tail;
     logic load;
     logic product;
@@ -59,9 +58,12 @@ module hek_lanes
 
     assign head = bank_q[lane][0];
 
-    // ALU, the lane's own command bits pick add, subtract or nothing
+    // ALU, the lane's own command bits pick add, subtract or nothing. The load pass adds
+    // twice the head to twice C_p, which the control sends, because doubling the head here
+    // is cheaper than doubling the sum. The head then holds a correlation sum, which is
+    // below 2^26 in magnitude, so the doubled head is exact.
     assign load = lane_cmd_i.alu_op == AluLoad;
-    assign base = lane_cmd_i.first ? WordWidth'(0) : head;
+    assign base = lane_cmd_i.first ? WordWidth'(0) : load ? head <<< 1 : head;
     assign addend = (lane_cmd_i.operand & $signed(
         {WordWidth{lane_cmd_i.plus[lane]}}
     )) | (operand_inverse & $signed(
@@ -83,16 +85,14 @@ module hek_lanes
     assign low[WordWidth-1] = top;
 
     // The sum's bits 28 and 27 (sign and top) come from the carry into the sign bit, so the
-    // saturation does not wait for a carry out. The load pass writes twice the sum, which
-    // fits only if the top three bits agree.
+    // saturation does not wait for a carry out.
     assign same = base[WordWidth-1] == addend[WordWidth-1];
     assign sign = same ? base[WordWidth-1] : !carry;
-    assign overflow = (same && base[WordWidth-1] != carry) || (load && top != low[WordWidth-2]);
+    assign overflow = same && base[WordWidth-1] != carry;
     assign keep = !overflow;
     assign set = overflow && !sign;
-    assign value = load ? {low[WordWidth-2:0], 1'b0} : low;
-    assign tail[WordWidth-1] = overflow ? sign : value[WordWidth-1];
-    assign tail[WordWidth-2:0] = (value[WordWidth-2:0] & {(WordWidth - 1){keep}})
+    assign tail[WordWidth-1] = overflow ? sign : low[WordWidth-1];
+    assign tail[WordWidth-2:0] = (low[WordWidth-2:0] & {(WordWidth - 1){keep}})
         | {(WordWidth - 1){set}};
 
     // bank
@@ -129,6 +129,7 @@ module hek_lanes
     `HEK_ASSERT(
         a_word_no_wrap,
         lane_cmd_i.shift && !$isunknown(exact_sum) |-> tail[WordWidth-1] == exact_sum[WordWidth])
+    `HEK_ASSERT(a_load_head_range, load |-> head[WordWidth-1] == head[WordWidth-2])
   end
 
   // Reduction tree of 23 adders, balanced. Each adder and the accumulator take one borrow

@@ -42,7 +42,7 @@ module hek_lanes_props
           (lane_cmd_i.minus[lane] ? -ref_t'($signed(lane_cmd_i.operand)) : ref_t'(0));
       coef = ref_t'($signed(bank_q[lane][0][WordWidth-1:HeadLsb]));
       if (lane_cmd_i.alu_op == AluLoad) begin
-        expected_tail[lane] = saturate(2 * (base + delta));
+        expected_tail[lane] = saturate(2 * base + delta);
       end else begin
         expected_tail[lane] = saturate(base + delta);
       end
@@ -139,6 +139,12 @@ module hek_lanes_props
       assume (!rst_ni);
     end
     assume ((lane_cmd_i.plus & lane_cmd_i.minus) == '0);
+    // a load pass finds correlation sums below 2^26 in magnitude, which hek_lanes asserts
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (lane_cmd_i.alu_op == AluLoad) begin
+        assume (bank_q[lane][0][WordWidth-1] == bank_q[lane][0][WordWidth-2]);
+      end
+    end
   end
 
   f_bank_held :
