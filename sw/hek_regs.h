@@ -30,10 +30,11 @@
 #define HEK_COEF_DATA 0x60u
 #define HEK_DC_CFG 0x64u
 #define HEK_PEER 0x68u
+#define HEK_DATA_GATE 0x6Cu
 
 /* Number of 32-bit words in the map. Every offset from HEK_REG_COUNT * 4 up to
    0xFC is unmapped and answers with PSLVERR. */
-#define HEK_REG_COUNT 27u
+#define HEK_REG_COUNT 28u
 
 /* field access: value of field F in a register word, and a field value placed */
 #define HEK_GET(word, F) (((word) & F##_MASK) >> F##_SHIFT)
@@ -77,6 +78,8 @@
 #define HEK_STATUS_CAUSE_MASK 0x00000700u
 #define HEK_STATUS_LINK_SHIFT 16
 #define HEK_STATUS_LINK_MASK 0x00010000u
+#define HEK_STATUS_GATE_EXPIRED_SHIFT 17
+#define HEK_STATUS_GATE_EXPIRED_MASK 0x00020000u
 
 /* phase codes */
 #define HEK_PHASE_IDLE 0u
@@ -264,5 +267,12 @@
 #define HEK_PEER_SLAVE_QUIET_SHIFT 16
 #define HEK_PEER_SLAVE_QUIET_MASK 0x00FF0000u
 #define HEK_PEER_RESET 0x00204224u
+
+/* HEK_DATA_GATE */
+#define HEK_DATA_GATE_THR_SHIFT 0
+#define HEK_DATA_GATE_THR_MASK 0x0000FFFFu
+#define HEK_DATA_GATE_WINDOWS_SHIFT 16
+#define HEK_DATA_GATE_WINDOWS_MASK 0x00FF0000u
+#define HEK_DATA_GATE_RESET 0x008001B7u
 
 #endif
