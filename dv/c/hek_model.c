@@ -105,6 +105,7 @@ void hek_m_init(struct hek_model *m) {
   m->attempt = -1;
   m->loaded_slot = -1;
   m->converge_slot = -1;
+  m->gate_start = -1;
   m->lms_res_pair = -1;
   m->tdr_best_k = -1;
   m->eq_last = -1;
@@ -282,6 +283,8 @@ int hek_model_retries_left(void) { return the_model()->retries_left; }
 int hek_model_irq_status(void) { return (int)the_model()->irq_status; }
 int hek_model_tdr(void) { return (int)the_model()->tdr; }
 int hek_model_ec_defined(void) { return !the_model()->words_undefined; }
+int hek_model_gate_expired(void) { return the_model()->gate_expired; }
+long long hek_model_gate_start(void) { return the_model()->gate_start; }
 
 int hek_model_irq(void) {
   struct hek_model *m = the_model();

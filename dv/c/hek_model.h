@@ -55,6 +55,10 @@ int hek_model_tdr(void);
 /* 0 after a cut correlation, sum or load pass, until the next attempt's first
  * correlation pass: the EC words are then undefined */
 int hek_model_ec_defined(void);
+/* GATE_EXPIRED, and the symbol m0 that started the latest wait of the MSE gate
+ * in this CONVERGE (-1 before one) */
+int hek_model_gate_expired(void);
+long long hek_model_gate_start(void);
 
 /* Stream enable: a stream that is not enabled is not queued (all are enabled
  * after the first reset). */

@@ -143,14 +143,9 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
 
   if (tag == PH_CONVERGE) {
     uint32_t data_thr = hek_field(m->mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT);
-    uint32_t hold_exp = hek_field(m->converge, HEK_CONVERGE_HOLD_EXP_MASK, HEK_CONVERGE_HOLD_EXP_SHIFT);
     int good = (uint32_t)m->mse < data_thr && m->window_done && m->window_active &&
                n - m->eq_first >= eq_hold(m);
-    m->hold = good ? m->hold + 1 : 0;
-    if (m->hold >= (1LL << hold_exp) && !m->data_due) {
-      m->data_due = 1;
-      m->data_due_slot = n + 3;
-    }
+    hek_m_converge_symbol(m, n, good, window_end);
   } else if (tag == PH_DATA) {
     uint32_t loss_thr = hek_field(m->mse_thr, HEK_MSE_THR_LOSS_THR_MASK, HEK_MSE_THR_LOSS_THR_SHIFT);
     int loss = (uint32_t)m->mse > loss_thr || (window_end && !m->window_active);

@@ -68,7 +68,7 @@ enum {
 #define HEK_CMD_WAIT 12
 #define HEK_X_RING 512
 #define HEK_EQ_RING 128
-#define HEK_NUM_REGS 27
+#define HEK_NUM_REGS 28
 #define HEK_HISTORY 64
 #define HEK_COEF_LOG 4096
 #define HEK_EQ_HOLD 1024
@@ -158,6 +158,7 @@ struct hek_model {
   uint32_t coef_sel;
   uint32_t dc_cfg;
   uint32_t peer;
+  uint32_t data_gate;
 
   /* status registers */
   uint32_t irq_status;
@@ -212,6 +213,7 @@ struct hek_model {
   int converged_once;
   int data_due;
   long long data_due_slot;
+  int data_due_expired;
   int loss_due;
   long long loss_due_slot;
 
@@ -288,6 +290,11 @@ struct hek_model {
   int window_done;
   int window_active;
   long long hold;
+  int gate_waiting;
+  long long gate_start;
+  long long gate_ends;
+  int gate_expired;
+  unsigned char gate_ring[HEK_EQ_RING];
   int main_tap;
   int64_t phase_sum[2];
 
@@ -359,6 +366,7 @@ void hek_m_slot_transition(struct hek_model *m);
 void hek_m_midslot(struct hek_model *m);
 void hek_m_slot_events(struct hek_model *m, int pcs_symbol);
 void hek_m_enter(struct hek_model *m, int phase, int at_slot_start);
+void hek_m_converge_symbol(struct hek_model *m, long long n, int good, int window_end);
 
 /* front end and echo canceller (hek_model_front.c) */
 void hek_m_sample(struct hek_model *m, int p, int y);

@@ -1,4 +1,6 @@
 /* Reference model of Helike-EC: phase machine, backoff, PN15 and the transmit path. */
+#include <string.h>
+
 #include "hek_model_int.h"
 
 static int checked_phase(int phase) { return phase != PH_IDLE && phase != PH_FAIL; }
@@ -54,9 +56,14 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
       break;
     case PH_CONVERGE:
       m->converge_slot = m->slot;
+      m->gate_waiting = 0;
+      m->gate_start = -1;
+      m->gate_ends = 0;
+      memset(m->gate_ring, 0, sizeof(m->gate_ring));
       hek_m_eq_start(m);
       break;
     case PH_DATA:
+      m->gate_expired = m->data_due_expired;
       hek_m_event(m, IRQ_LINK_UP);
       break;
     case PH_FAIL:
@@ -147,9 +154,64 @@ static void apply_command(struct hek_model *m, int *next) {
         (int)hek_field(m->train, HEK_TRAIN_RETRIES_MASK, HEK_TRAIN_RETRIES_SHIFT);
     m->retries_known = 1;
     m->cause = CAUSE_NONE;
+    m->gate_expired = 0;
     *next = PH_QUIET;
   }
   m->command = 0;
+}
+
+/* per-symbol state of the MSE gate, read at the symbol's decision slot */
+enum { GATE_WAITING = 1, GATE_HOLDS_TIMEOUT = 2 };
+
+/* One CONVERGE symbol n: the good-symbol count and the MSE gate's wait. What it
+   decides takes effect at slot n + 3, so the flags are kept for that slot. */
+void hek_m_converge_symbol(struct hek_model *m, long long n, int good, int window_end) {
+  uint32_t hold_exp = hek_field(m->converge, HEK_CONVERGE_HOLD_EXP_MASK, HEK_CONVERGE_HOLD_EXP_SHIFT);
+  uint32_t gate_thr = hek_field(m->data_gate, HEK_DATA_GATE_THR_MASK, HEK_DATA_GATE_THR_SHIFT);
+  uint32_t windows = hek_field(m->data_gate, HEK_DATA_GATE_WINDOWS_MASK, HEK_DATA_GATE_WINDOWS_SHIFT);
+  int flags = 0;
+
+  /* DATA is decided already, the two symbols before it change nothing */
+  if (m->data_due) {
+    m->gate_ring[n & (HEK_EQ_RING - 1)] = GATE_WAITING;
+    return;
+  }
+
+  m->hold = good ? m->hold + 1 : 0;
+  if (!good) {
+    m->gate_waiting = 0;
+  } else {
+    int started = 0;
+    int bound_out;
+    if (!m->gate_waiting && m->hold >= (1LL << hold_exp)) {
+      m->gate_waiting = 1;
+      m->gate_start = n;
+      m->gate_ends = 0;
+      started = 1;
+    } else if (m->gate_waiting && window_end) {
+      m->gate_ends++;
+    }
+    if (m->gate_waiting) {
+      bound_out = started ? windows == 0 : window_end && m->gate_ends >= (long long)windows;
+      if (started) flags |= GATE_HOLDS_TIMEOUT;
+      if ((uint32_t)m->mse < gate_thr || bound_out) {
+        m->data_due = 1;
+        m->data_due_slot = n + 3;
+        m->data_due_expired = (uint32_t)m->mse >= gate_thr;
+        flags |= GATE_HOLDS_TIMEOUT;
+      }
+    }
+  }
+  if (m->gate_waiting) flags |= GATE_WAITING;
+  m->gate_ring[n & (HEK_EQ_RING - 1)] = flags;
+}
+
+/* The CONVERGE timeout at slot start s waits while a wait ran before s, and
+   yields to the symbol decided at s when it starts a wait or enters DATA. */
+static int gate_holds_timeout(const struct hek_model *m, long long s) {
+  int before = s - 4 >= m->converge_slot ? m->gate_ring[(s - 4) & (HEK_EQ_RING - 1)] : 0;
+  int decided = s - 3 >= m->converge_slot ? m->gate_ring[(s - 3) & (HEK_EQ_RING - 1)] : 0;
+  return (before & GATE_WAITING) || (decided & GATE_HOLDS_TIMEOUT);
 }
 
 /* phase of the slot that starts in the next cycle */
@@ -251,10 +313,10 @@ void hek_m_slot_transition(struct hek_model *m) {
       case PH_CONVERGE: {
         uint32_t timeout =
             hek_field(m->converge, HEK_CONVERGE_CONV_TIMEOUT_MASK, HEK_CONVERGE_CONV_TIMEOUT_SHIFT);
-        /* a hold window that completes in the timeout slot wins */
+        /* DATA entry and the gate's wait win over the timeout */
         if (data_due) {
           next = PH_DATA;
-        } else if (m->phase_slots >= (long long)timeout * 1024) {
+        } else if (m->phase_slots >= (long long)timeout * 1024 && !gate_holds_timeout(m, s)) {
           next = fail_attempt(m, CAUSE_TIMEOUT, b);
         }
         break;

@@ -48,6 +48,8 @@ void hek_m_regs_reset(struct hek_model *m) {
   m->coef_sel = HEK_COEF_SEL_RESET;
   m->dc_cfg = HEK_DC_CFG_RESET;
   m->peer = HEK_PEER_RESET;
+  m->data_gate = HEK_DATA_GATE_RESET;
+  m->gate_expired = 0;
   m->irq_status = HEK_IRQ_STATUS_RESET;
   m->tdr = HEK_TDR_RESET;
 }
@@ -137,7 +139,8 @@ static uint32_t reg_value(const struct hek_model *m, int index, uint32_t *unknow
     case HEK_STATUS:
       value = (uint32_t)m->phase | ((uint32_t)m->retries_left << HEK_STATUS_RETRIES_LEFT_SHIFT) |
               ((uint32_t)m->cause << HEK_STATUS_CAUSE_SHIFT) |
-              (m->phase == PH_DATA ? HEK_STATUS_LINK_MASK : 0u);
+              (m->phase == PH_DATA ? HEK_STATUS_LINK_MASK : 0u) |
+              (m->gate_expired ? HEK_STATUS_GATE_EXPIRED_MASK : 0u);
       if (!m->retries_known) *unknown |= HEK_STATUS_RETRIES_LEFT_MASK;
       break;
     case HEK_IRQ_STATUS:
@@ -222,6 +225,9 @@ static uint32_t reg_value(const struct hek_model *m, int index, uint32_t *unknow
       break;
     case HEK_PEER:
       value = m->peer;
+      break;
+    case HEK_DATA_GATE:
+      value = m->data_gate;
       break;
     default:
       break;
@@ -342,6 +348,9 @@ void hek_m_apply_writes(struct hek_model *m) {
         break;
       case HEK_PEER:
         m->peer = data & (HEK_PEER_BLOCKS_MASK | HEK_PEER_TIMEOUT_MASK | HEK_PEER_SLAVE_QUIET_MASK);
+        break;
+      case HEK_DATA_GATE:
+        m->data_gate = data & (HEK_DATA_GATE_THR_MASK | HEK_DATA_GATE_WINDOWS_MASK);
         break;
       default:
         break;
