@@ -11,6 +11,7 @@
 #define MAX_SLOTS (1 << 18)
 #define TAPS 192
 #define PEER_ADDR 0x68u
+#define GATE_ADDR 0x6Cu
 
 static int failures;
 static int checks;
@@ -365,7 +366,7 @@ static void test_reset_values(void) {
       {0x24, 0x007A0040u}, {0x28, 16},          {0x2C, 0x00400A30u}, {0x30, 0x40001000u},
       {0x34, 0x4004ACE1u}, {0x38, 0x000DCCABu}, {0x3C, 0x0006C4A2u}, {0x40, 0x0006C4A2u},
       {0x44, 0x00000D03u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x58, 0x7FFFu},
-      {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204224u},
+      {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204224u}, {GATE_ADDR, 0x008001B7u},
   };
   size_t i;
   unsigned mask;
@@ -384,8 +385,8 @@ static void test_reset_values(void) {
         "STATUS after reset 0x%08x mask 0x%08x", value, mask);
   value = read_reg(0x60, &mask, &ok);
   CHECK(ok && (mask & 0x80000000u) && !(value & 0x80000000u), "COEF_DATA VALID after reset");
-  value = read_reg(0x6C, &mask, &ok);
-  CHECK(!ok, "read of 0x6C must fail");
+  value = read_reg(0x70, &mask, &ok);
+  CHECK(!ok, "read of 0x70 must fail");
   value = read_reg(0xFC, &mask, &ok);
   CHECK(!ok, "read of 0xFC must fail");
 
@@ -399,6 +400,9 @@ static void test_reset_values(void) {
   write_reg(PEER_ADDR, 0xFFFFFFFFu);
   value = read_reg(PEER_ADDR, &mask, &ok);
   CHECK(ok && value == 0x00FFF3FFu, "PEER after all ones 0x%08x", value);
+  write_reg(GATE_ADDR, 0xFFFFFFFFu);
+  value = read_reg(GATE_ADDR, &mask, &ok);
+  CHECK(ok && value == 0x00FFFFFFu, "DATA_GATE after all ones 0x%08x", value);
 }
 
 /* an independent PN15 generator, Fibonacci form of x^15 + x^14 + 1 */
@@ -812,37 +816,109 @@ static void test_irq(void) {
   CHECK(value == 0, "W1C of clear bits left 0x%08x", value);
 }
 
-/* The first DATA slot from our own count on the slicer stream of m_c to last, with the
-   reset HEK_CONVERGE and HEK_MSE_THR: symbol m is good when mse after m is below
-   DATA_THR, the latest completed activity window was active, and m - m_c is at least
-   hold. -1 when the count never reaches 2^HOLD_EXP. */
-static long long expected_data(long long mc, long long hold, long long last) {
-  const long long data_thr = HEK_MSE_THR_RESET & HEK_MSE_THR_DATA_THR_MASK;
-  const long long act_min =
-      (HEK_CONVERGE_RESET & HEK_CONVERGE_ACT_MIN_MASK) >> HEK_CONVERGE_ACT_MIN_SHIFT;
-  const int hold_exp =
-      (int)((HEK_CONVERGE_RESET & HEK_CONVERGE_HOLD_EXP_MASK) >> HEK_CONVERGE_HOLD_EXP_SHIFT);
+/* Our own count of DATA entry on the slicer stream of m_c on. Each setting holds
+   from symbol `from` on. Symbol m is good when mse after m is below DATA_THR,
+   the latest completed activity window was active and m - m_c is at least hold.
+   The count reaching 2^HOLD_EXP at m0 starts the MSE gate's wait, which ends in
+   DATA at slot m + 3 when mse is below GATE_THR or when the GATE_WINDOWS-th
+   window end after m0 comes (at m0 for GATE_WINDOWS 0), and without DATA on a
+   bad symbol. The CONVERGE timeout at slot s is taken when no wait ran before s
+   and the symbol decided at s neither starts a wait nor enters DATA. */
+struct entry_setting {
+  long long from;
+  unsigned mse_thr;
+  unsigned converge;
+  unsigned data_gate;
+};
+
+struct entry_outcome {
+  long long data_slot;
+  int expired;
+  long long timeout_slot;
+  long long gate_start;
+};
+
+static const struct entry_setting reset_entry[] = {
+    {0, HEK_MSE_THR_RESET, HEK_CONVERGE_RESET, HEK_DATA_GATE_RESET}};
+static const struct entry_setting open_gate[] = {
+    {0, HEK_MSE_THR_RESET, HEK_CONVERGE_RESET, 0x0080FFFFu}};
+
+static struct entry_outcome expected_entry(long long mc, long long hold, long long last,
+                                           const struct entry_setting *plan, int plans) {
+  struct entry_outcome out = {-1, 0, -1, -1};
   long long mse = (1 << 20) - 1;
   long long activity = 0;
-  long long good_run = 0;
+  long long count = 0;
+  long long ends = 0;
   int active = 0;
-  long long m;
-  for (m = mc; m <= last; m++) {
-    long long e = err_of[m] >= 0 ? err_of[m] / 16 : -((-err_of[m] + 15) / 16);
-    if (e > 1023) e = 1023;
-    if (e < -1024) e = -1024;
-    mse += (long long)floor((double)(e * e - mse) / 64.0);
-    if (mse < 0) mse = 0;
-    if (mse > (1 << 20) - 1) mse = (1 << 20) - 1;
-    if (d_of[m] != 0) activity++;
-    if ((m - mc) % 256 == 255) {
-      active = activity >= act_min;
-      activity = 0;
+  int waiting = 0;
+  long long s;
+  for (s = mc + 1; s <= last + 3; s++) {
+    long long m = s - 3;
+    const struct entry_setting *set = &plan[0];
+    int waiting_before = waiting;
+    int holds = 0;
+    long long timeout;
+    int p;
+    for (p = 1; p < plans; p++) {
+      if (m >= mc + plan[p].from) set = &plan[p];
     }
-    good_run = mse < data_thr && active && m - mc >= hold ? good_run + 1 : 0;
-    if (good_run == 1LL << hold_exp) return m + 3;
+    if (m >= mc) {
+      long long data_thr = set->mse_thr & 0xFFFFu;
+      long long hold_exp = (set->converge >> 8) & 15u;
+      long long gate_thr = set->data_gate & 0xFFFFu;
+      long long windows = (set->data_gate >> 16) & 0xFFu;
+      long long act_min = (set->converge >> 16) & 0xFFu;
+      long long e = err_of[m] >= 0 ? err_of[m] / 16 : -((-err_of[m] + 15) / 16);
+      int window_end = (m - mc) % 256 == 255;
+      int good;
+      if (e > 1023) e = 1023;
+      if (e < -1024) e = -1024;
+      mse += (long long)floor((double)(e * e - mse) / 64.0);
+      if (mse < 0) mse = 0;
+      if (mse > (1 << 20) - 1) mse = (1 << 20) - 1;
+      if (d_of[m] != 0) activity++;
+      if (window_end) {
+        active = activity >= act_min;
+        activity = 0;
+      }
+      good = mse < data_thr && active && m - mc >= hold;
+      count = good ? count + 1 : 0;
+      if (!good) {
+        waiting = 0;
+      } else {
+        int started = 0;
+        if (!waiting && count >= 1LL << hold_exp) {
+          waiting = 1;
+          ends = 0;
+          started = 1;
+          out.gate_start = m;
+        } else if (waiting && window_end) {
+          ends++;
+        }
+        if (waiting) {
+          int bound = started ? windows == 0 : window_end && ends >= windows;
+          holds = started;
+          if (mse < gate_thr || bound) {
+            out.data_slot = s;
+            out.expired = mse >= gate_thr;
+            return out;
+          }
+        }
+      }
+    }
+    timeout = set->converge & 0xFFu;
+    if (s - mc >= timeout * 1024 && !waiting_before && !holds) {
+      out.timeout_slot = s;
+      return out;
+    }
   }
-  return -1;
+  return out;
+}
+
+/* the first DATA slot with the reset HEK_CONVERGE, HEK_MSE_THR and HEK_DATA_GATE, -1 without */
+static long long expected_data(long long mc, long long hold, long long last) {
+  return expected_entry(mc, hold, last, reset_entry, 1).data_slot;
 }
 
 /* a far end that starts at CONVERGE: DATA entry and decisions against the sent symbols */
@@ -1685,7 +1761,8 @@ static void test_data_hold(int role) {
   run_until_phase(6, 60000 * 10);
   CHECK(hek_model_phase() == 6, "DATA hold, role %d: no DATA, phase %d", role, hek_model_phase());
   data = phase_start[6];
-  unheld = expected_data(mc, 0, data);
+  /* the hold term alone, with a gate that every good symbol passes */
+  unheld = expected_entry(mc, 0, data, open_gate, 1).data_slot;
   printf("DATA hold, role %d: DATA at m_c + %lld, without the hold term m_c + %lld, mse %d\n", role,
          data - mc, unheld - mc, hek_model_mse());
   CHECK(data - mc >= hold + 1024 + 2, "DATA hold, role %d: DATA at m_c + %lld", role, data - mc);
@@ -1694,6 +1771,232 @@ static void test_data_hold(int role) {
         expected_data(mc, hold, data) - mc);
   CHECK(unheld >= 0 && unheld < data,
         "DATA hold, role %d: the line was not good early enough to test the hold term", role);
+}
+
+/* MSE gate: startup to CONVERGE on the DATA hold's line with the far end on */
+static long long converge_again(int role) {
+  if (role == 1) stand_in_probe();
+  run_until_phase(4, 4000000);
+  if (role == 0) {
+    far_on = 2;
+    hold_threshold();
+  }
+  run_until_phase(5, 400000);
+  far_on = 2;
+  CHECK(hek_model_phase() == 5, "gate, role %d: no CONVERGE, phase %d", role, hek_model_phase());
+  return phase_start[5];
+}
+
+static long long gate_converging(int role, unsigned data_gate, unsigned converge, unsigned retries) {
+  start_over();
+  offset = 1.0;
+  echo[0] = 100.0;
+  noise = 2.0;
+  far_amplitude = 100.0;
+  run(40);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_RESID, 0x0070FFFFu);
+  write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
+  write_reg(HEK_AGC, 0x012C0013u);
+  write_reg(PEER_ADDR, 0x00204001u);
+  write_reg(HEK_CONVERGE, converge);
+  write_reg(GATE_ADDR, data_gate);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (retries << HEK_TRAIN_RETRIES_SHIFT));
+  return converge_again(role);
+}
+
+/* the first activity window end after symbol m */
+static long long window_end_after(long long mc, long long m) {
+  long long end = mc + 256 * ((m - mc) / 256) + 255;
+  return end > m ? end : end + 256;
+}
+
+static int gate_bit(void) {
+  unsigned mask;
+  int ok;
+  unsigned value = read_reg(HEK_STATUS, &mask, &ok);
+  CHECK(ok && (mask & HEK_STATUS_GATE_EXPIRED_MASK), "GATE_EXPIRED not readable, mask 0x%08x", mask);
+  return (value & HEK_STATUS_GATE_EXPIRED_MASK) != 0;
+}
+
+/* runs to DATA and checks the entry slot, GATE_EXPIRED and LINK_UP against our count */
+static long long gate_entry(const char *name, int role, long long mc, const struct entry_setting *plan,
+                            int plans, int expired, long long link_ups) {
+  const long long hold = role == 0 ? 8192 : 1024;
+  struct entry_outcome want;
+  long long data;
+  run_until_phase(6, 80000 * 10);
+  CHECK(hek_model_phase() == 6, "%s: no DATA, phase %d cause %d", name, hek_model_phase(),
+        hek_model_cause());
+  data = phase_start[6];
+  want = expected_entry(mc, hold, data, plan, plans);
+  run(20);
+  printf("%s, role %d: wait from m_c + %lld, DATA at m_c + %lld (our count m_c + %lld), GATE_EXPIRED %d\n",
+         name, role, want.gate_start - mc, data - mc, want.data_slot - mc, gate_bit());
+  CHECK(data == want.data_slot, "%s: DATA at m_c + %lld, our count gives m_c + %lld", name,
+        data - mc, want.data_slot - mc);
+  CHECK(want.expired == expired, "%s: our count gives GATE_EXPIRED %d, the case needs %d", name,
+        want.expired, expired);
+  CHECK(hek_model_gate_start() == want.gate_start, "%s: wait from m_c + %lld, our count m_c + %lld",
+        name, hek_model_gate_start() - mc, want.gate_start - mc);
+  CHECK(gate_bit() == expired, "%s: GATE_EXPIRED %d after DATA entry", name, gate_bit());
+  CHECK(events[0] == link_ups, "%s: %lld LINK_UP events, expected %lld", name, events[0], link_ups);
+  return data;
+}
+
+/* The MSE gate in both roles: a pass on the threshold, a bound that runs out,
+   a write during the wait, GATE_EXPIRED across link loss, strobe loss, STOP
+   and START, and the CONVERGE timeout held off during a wait. */
+static void test_gate(void) {
+  struct entry_setting plan[2];
+  long long mc;
+  long long data;
+  long long m0;
+  long long x;
+  int role;
+
+  /* passes on the reset threshold; the master waits for it */
+  for (role = 1; role >= 0; role--) {
+    mc = gate_converging(role, HEK_DATA_GATE_RESET, HEK_CONVERGE_RESET, 3);
+    data = gate_entry("gate pass", role, mc, reset_entry, 1, 0, 1);
+    m0 = hek_model_gate_start();
+    if (role == 0) CHECK(data > m0 + 3, "gate pass, role 0: no wait before DATA");
+  }
+
+  /* the example of the specification: two windows after m0 = m_c + 2047 */
+  plan[0] = reset_entry[0];
+  plan[0].data_gate = 0x00020000u;
+  mc = gate_converging(1, plan[0].data_gate, HEK_CONVERGE_RESET, 3);
+  data = gate_entry("gate bound", 1, mc, plan, 1, 1, 1);
+  m0 = hek_model_gate_start();
+  CHECK(m0 - mc == 2047 && data - mc == 2562, "gate bound: wait from m_c + %lld, DATA at m_c + %lld",
+        m0 - mc, data - mc);
+
+  /* GATE_EXPIRED survives link loss and STOP, and START clears it */
+  far_on = 0;
+  run_until_phase(0, 4000 * 10);
+  run(20);
+  CHECK(hek_model_phase() == 0 && hek_model_cause() == 7 && gate_bit() == 1,
+        "gate after link loss: phase %d cause %d GATE_EXPIRED %d", hek_model_phase(),
+        hek_model_cause(), gate_bit());
+  write_reg(HEK_TRAIN, HEK_TRAIN_STOP_MASK);
+  run(40);
+  CHECK(gate_bit() == 1, "gate: STOP cleared GATE_EXPIRED");
+  write_reg(GATE_ADDR, 0x00FF0000u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (3u << HEK_TRAIN_RETRIES_SHIFT));
+  run(40);
+  CHECK(hek_model_phase() == 1 && gate_bit() == 0, "gate after START: phase %d GATE_EXPIRED %d",
+        hek_model_phase(), gate_bit());
+
+  /* START during a wait ends it, and the next CONVERGE counts its bound afresh */
+  mc = converge_again(1);
+  run_to_slot(mc + 2047 + 700);
+  m0 = hek_model_gate_start();
+  CHECK(m0 >= mc && hek_model_phase() == 5, "gate: no wait before the START, phase %d",
+        hek_model_phase());
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (3u << HEK_TRAIN_RETRIES_SHIFT));
+  run(40);
+  CHECK(hek_model_phase() == 1 && events[0] == 1 && gate_bit() == 0,
+        "gate: START in the wait gave phase %d, %lld LINK_UP", hek_model_phase(), events[0]);
+  plan[0].data_gate = 0x00010000u;
+  write_reg(GATE_ADDR, plan[0].data_gate);
+  mc = converge_again(1);
+  data = gate_entry("gate after START", 1, mc, plan, 1, 1, 2);
+  m0 = hek_model_gate_start();
+  CHECK(data == window_end_after(mc, m0) + 3, "gate after START: DATA at m_c + %lld, m0 m_c + %lld",
+        data - mc, m0 - mc);
+
+  /* strobe loss in DATA leaves it set */
+  strobes_on = 0;
+  run_until_phase(8, 100);
+  run(20);
+  CHECK(hek_model_phase() == 8 && gate_bit() == 1, "gate after strobe loss: phase %d GATE_EXPIRED %d",
+        hek_model_phase(), gate_bit());
+
+  /* the master's bound, and a bound of 0 that runs out at m0 itself */
+  plan[0].data_gate = 0x00030000u;
+  mc = gate_converging(0, plan[0].data_gate, HEK_CONVERGE_RESET, 3);
+  data = gate_entry("gate bound", 0, mc, plan, 1, 1, 1);
+  m0 = hek_model_gate_start();
+  CHECK(data == window_end_after(mc, window_end_after(mc, window_end_after(mc, m0))) + 3,
+        "gate bound, role 0: DATA at m_c + %lld, m0 m_c + %lld", data - mc, m0 - mc);
+  plan[0].data_gate = 0x00000000u;
+  mc = gate_converging(1, plan[0].data_gate, HEK_CONVERGE_RESET, 3);
+  data = gate_entry("gate bound 0", 1, mc, plan, 1, 1, 1);
+  CHECK(data == hek_model_gate_start() + 3, "gate bound 0: DATA at m_c + %lld, m0 m_c + %lld",
+        data - mc, hek_model_gate_start() - mc);
+
+  /* a write during the wait: window ends already counted stay counted */
+  plan[0].data_gate = 0x00FF0000u;
+  mc = gate_converging(1, plan[0].data_gate, HEK_CONVERGE_RESET, 3);
+  x = mc + 2047 + 3 * 256 + 10;
+  run_to_slot(x);
+  m0 = hek_model_gate_start();
+  CHECK(m0 >= mc && m0 < x - 2 * 256, "gate write: wait from m_c + %lld", m0 - mc);
+  plan[1] = plan[0];
+  plan[1].from = x - mc;
+  plan[1].data_gate = 0x00020000u;
+  write_reg(GATE_ADDR, plan[1].data_gate);
+  data = gate_entry("gate write", 1, mc, plan, 2, 1, 1);
+  CHECK(data == window_end_after(mc, x - 1) + 3, "gate write: DATA at m_c + %lld, write at m_c + %lld",
+        data - mc, x - mc);
+
+  /* one bad symbol ends the wait, and the next wait has a bound of its own */
+  {
+    struct entry_setting steps[3];
+    plan[0].data_gate = 0x00020000u;
+    mc = gate_converging(1, plan[0].data_gate, HEK_CONVERGE_RESET, 3);
+    x = mc + 2047 + 100;
+    run_to_slot(x);
+    steps[0] = plan[0];
+    steps[1] = plan[0];
+    steps[1].from = x - mc;
+    steps[1].mse_thr = 0x40000000u;
+    steps[2] = plan[0];
+    steps[2].from = x + 1 - mc;
+    write_reg(HEK_MSE_THR, steps[1].mse_thr);
+    run_to_slot(x + 1);
+    write_reg(HEK_MSE_THR, steps[2].mse_thr);
+    data = gate_entry("gate bad symbol", 1, mc, steps, 3, 1, 1);
+    m0 = hek_model_gate_start();
+    CHECK(m0 == x + 1024 && data == window_end_after(mc, window_end_after(mc, m0)) + 3,
+          "gate bad symbol: second wait from m_c + %lld, DATA at m_c + %lld, bad symbol m_c + %lld",
+          m0 - mc, data - mc, x - mc);
+  }
+
+  /* the CONVERGE timeout (3,072 slots) falls due in a wait and is held off,
+     then comes one slot after a bad symbol ends the wait */
+  plan[0].converge = 0x00400A03u;
+  plan[0].data_gate = 0x00FF0000u;
+  mc = gate_converging(1, plan[0].data_gate, plan[0].converge, 1);
+  run_to_slot(mc + 3072 + 20);
+  CHECK(hek_model_phase() == 5 && events[2] == 0,
+        "gate timeout: phase %d and %lld failed attempts in the wait", hek_model_phase(), events[2]);
+  x = mc + 4000;
+  run_to_slot(x);
+  plan[1] = plan[0];
+  plan[1].from = x - mc;
+  plan[1].mse_thr = 0x40000000u;
+  write_reg(HEK_MSE_THR, plan[1].mse_thr);
+  run_until_phase(7, 100 * 10);
+  {
+    struct entry_outcome want = expected_entry(mc, 1024, x + 10, plan, 2);
+    printf("gate timeout: wait from m_c + %lld, timeout at m_c + %lld (our count m_c + %lld)\n",
+           hek_model_gate_start() - mc, phase_start[7] - mc, want.timeout_slot - mc);
+    CHECK(hek_model_phase() == 7 && hek_model_cause() == 4 && hek_model_retries_left() == 0,
+          "gate timeout: phase %d cause %d retries %d", hek_model_phase(), hek_model_cause(),
+          hek_model_retries_left());
+    CHECK(phase_start[7] == x + 4 && want.timeout_slot == x + 4 && want.data_slot < 0,
+          "gate timeout: at m_c + %lld, our count m_c + %lld, bad symbol m_c + %lld",
+          phase_start[7] - mc, want.timeout_slot - mc, x - mc);
+  }
+
+  /* a bound that runs out after the timeout fell due still enters DATA */
+  plan[0].data_gate = 0x00080000u;
+  mc = gate_converging(1, plan[0].data_gate, plan[0].converge, 1);
+  data = gate_entry("gate late bound", 1, mc, plan, 1, 1, 1);
+  CHECK(data > mc + 3072 && events[2] == 0, "gate late bound: DATA at m_c + %lld, %lld failed attempts",
+        data - mc, events[2]);
 }
 
 /* a slot cut short by an extra strobe: no estimate, no update, no TDR result */
@@ -1801,6 +2104,7 @@ int main(void) {
   test_gears(1);
   test_data_hold(0);
   test_data_hold(1);
+  test_gate();
   test_cut_slot();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
