@@ -124,6 +124,7 @@ module hek_tb;
 
   `include "hek_tb_regs.svh"
   `include "hek_tb_bfm.svh"
+  `include "hek_tb_data_snr.svh"
   `include "hek_tb_scoreboard.svh"
   `include "hek_tb_tests.svh"
   `include "hek_tb_corner.svh"

@@ -90,6 +90,7 @@ module hek_tb2_end #(
 
   `include "hek_tb_regs.svh"
   `include "hek_tb_bfm.svh"
+  `include "hek_tb_data_snr.svh"
 
   // model streams
   typedef struct {

@@ -46,6 +46,7 @@ int addr_coef_sel;
 int addr_coef_data;
 int addr_dc_cfg;
 int addr_peer;
+int addr_data_gate;
 
 function automatic int add_reg(string name, tb_access_e access, logic [31:0] reset_value,
                                logic [31:0] reset_known, logic [31:0] read_mask,
@@ -82,7 +83,7 @@ function automatic void regs_init();
   addr_ctrl = add_reg("HEK_CTRL", AccRw, 32'h0000_3100, '1, 32'h0000_F71F, 32'h0000_F71F);
   addr_train = add_reg("HEK_TRAIN", AccRw, 32'h0000_0030, '1, 32'h0000_0030, 32'h0000_0033);
   // RETRIES_LEFT has no reset value in the register map
-  addr_status = add_reg("HEK_STATUS", AccRo, 32'h0, 32'hFFFF_FFCF, 32'h0001_073F, '0);
+  addr_status = add_reg("HEK_STATUS", AccRo, 32'h0, 32'hFFFF_FFCF, 32'h0003_073F, '0);
   addr_irq_status = add_reg("HEK_IRQ_STATUS", AccW1c, 32'h0, '1, 32'h0000_00FF, 32'h0000_00FF);
   addr_irq_enable = add_reg("HEK_IRQ_ENABLE", AccRw, 32'h0, '1, 32'h0000_00FF, 32'h0000_00FF);
   addr_tdr = add_reg("HEK_TDR", AccRo, 32'h0000_00FF, '1, 32'hFFFF_F0FF, '0);
@@ -109,6 +110,7 @@ function automatic void regs_init();
   addr_coef_data = add_reg("HEK_COEF_DATA", AccRo, 32'h0, 32'hFFF0_0000, 32'h800F_FFFF, '0);
   addr_dc_cfg = add_reg("HEK_DC_CFG", AccRw, 32'hE, '1, 32'hF, 32'hF);
   addr_peer = add_reg("HEK_PEER", AccRw, 32'h0020_4224, '1, 32'h00FF_F3FF, 32'h00FF_F3FF);
+  addr_data_gate = add_reg("HEK_DATA_GATE", AccRw, 32'h0080_01B7, '1, 32'h00FF_FFFF, 32'h00FF_FFFF);
 endfunction
 
 function automatic int reg_index(int addr);

@@ -822,6 +822,15 @@ task automatic test_link();
   tb_check(snr >= 22.0, "slicer SNR below 22 dB");
   tb_check(far_decisions >= 200_000, "fewer than 200,000 decisions checked");
   tb_check(far_errors == 0, "symbol errors");
+  link_data_snr();
+endtask
+
+// the slicer SNR from DATA entry on, against 22 dB
+task automatic link_data_snr();
+  real entry_db;
+  real whole_db;
+  bit gate_bit;
+  check_data_snr($sformatf("link %s %0.1f ppm", cable_name, ppm), entry_db, whole_db, gate_bit);
 endtask
 
 // 12. the far end stops in DATA: the activity rule ends the link
