@@ -208,6 +208,7 @@ module hek_tb2;
   end
 
   `include "hek_tb2_tests.svh"
+  `include "hek_tb2_gate.svh"
 
   initial begin : main
     string ppm_text;

@@ -164,6 +164,7 @@ task automatic report_link(string label, real snr[NumEnds]);
     text = {text, $sformatf(" far-end phase %0.3f", hek_line_far_phase(e))};
     figure(text);
   end
+  check_link_snr(label);
 endtask
 
 // link2: both ends to DATA from one START each, then 200,000 symbols each way
@@ -402,6 +403,7 @@ task automatic test_sweep2(int point);
          symbol_errors[EndMaster],
          symbol_errors[EndSlave]
          ));
+  check_link_snr($sformatf("sweep2 point %0d", point));
   expect_phases(EndMaster, "QUIET PROBE CORR LOAD HOLD CONV DATA");
   expect_phases(EndSlave, "QUIET PROBE CORR LOAD CONV DATA");
 endtask
@@ -421,6 +423,7 @@ task automatic run_test();
     "order_slave_reset": test_order_slave_reset();
     "slave_alone": test_slave_alone();
     "master_alone": test_master_alone();
+    "gate_bound": test_gate_bound();
     default: begin
       if (test_name.len() == 8 && test_name.substr(0, 6) == "sweep2_") begin
         point = test_name.substr(7, 7).atoi();
