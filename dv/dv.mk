@@ -47,7 +47,7 @@ TB2_TOP := hek_tb2
 TB2_DIR := $(BUILD)/sim2
 TB2_BIN := $(TB2_DIR)/Vhek_tb2
 TB2_SRC := dv/tb/hek_tb_pkg.sv dv/tb/hek_tb2_pkg.sv dv/tb/hek_tb2_end.sv dv/tb/hek_tb2.sv
-TB2_TEST_REGEX := ^(link2|order_.*|sweep2_[0-9]|slave_alone|master_alone|gate_bound)$$
+TB2_TEST_REGEX := ^(link2|order_.*|sweep2_[0-9]|slave_alone|master_alone|gate_.*)$$
 TEST_BIN = $(if $(shell echo '$(TEST)' | grep -E '$(TB2_TEST_REGEX)'),$(TB2_BIN),$(SIM_BIN))
 SUITE_LINK_TESTS = $(shell grep -v '^\s*\#' dv/tests/suite.txt | awk '{print $$1}' | grep -E '$(TB2_TEST_REGEX)')
 

@@ -84,3 +84,73 @@ task automatic test_gate_bound();
   expect_phases(EndMaster, "QUIET PROBE CORR LOAD HOLD CONV DATA");
   expect_phases(EndSlave, "QUIET PROBE CORR LOAD CONV DATA");
 endtask
+
+// gate_timeout: the slave's CONVERGE timeout falls due while its gate waits on a
+// GATE_THR of 0 and is held off. The master's signal then drops by 60 dB at the
+// slave's ADC, so an activity window ends inactive, its window end is a bad symbol
+// that ends the wait, and the timeout follows one slot after that symbol's
+// decision slot. The line, not a register write, makes the bad symbol, so the
+// slot does not hang on the cycle in which the block judges a symbol. The
+// scoreboard holds every slot to the model.
+localparam int GateTimeout = 6;
+localparam real SilentDb = -60.0;
+
+task automatic test_gate_timeout();
+  longint converge_slot;
+  longint gate_start;
+  longint drop_slot;
+  longint fail_slot;
+  longint start;
+  bit reached;
+  int phase;
+  int retries_left;
+  int cause;
+  begin_link(4_000_000);
+  slave.apb_write(slave.addr_data_gate, 32'h00FF_0000);
+  slave.apb_write(slave.addr_converge, 32'h0040_0A00 | GateTimeout);
+  start_both_in_one_slot();
+
+  // past the timeout with the slave's wait running, in the slave model's slot count
+  converge_slot = -1;
+  start = cycle;
+  while (cycle - start < 1_500_000) begin
+    @(posedge clk);
+    hek_model_select(EndSlave);
+    if (converge_slot < 0 && hek_model_phase() == int'(PhConverge)) converge_slot = hek_model_slot();
+    if (converge_slot >= 0 && (hek_model_phase() != int'(PhConverge) ||
+        hek_model_slot() >= converge_slot + GateTimeout * 1024 + 100)) break;
+  end
+  hek_model_select(EndSlave);
+  gate_start = hek_model_gate_start();
+  tb_check(converge_slot >= 0 && hek_model_phase() == int'(PhConverge) &&
+               end_phase(EndSlave) == PhConverge && gate_start >= converge_slot &&
+               gate_start < converge_slot + GateTimeout * 1024 - 4, $sformatf(
+           "slave: not waiting on the gate when its timeout fell due (m_c %0d, wait from %0d, phase %0d)",
+           converge_slot, gate_start, end_phase(EndSlave)));
+  tb_check(slave.irq_seen[IrqAttemptFailed] == 0, "slave: the timeout was taken during the wait");
+  if (end_phase(EndSlave) != PhConverge) return;
+
+  hek_line_config(EndSlave, "far_gain_db", SilentDb);
+  hek_model_select(EndSlave);
+  drop_slot = hek_model_slot();
+  wait_end_phase(EndSlave, PhBackoff, 20_000, reached);
+  tb_check(reached, "slave: no BACKOFF after the far end fell silent");
+  if (!reached) return;
+  hek_model_select(EndSlave);
+  fail_slot = hek_model_slot();
+  slave.read_status(phase, retries_left, cause);
+  figure($sformatf(
+         "gate_timeout %s %0.1f ppm: slave m_c %0d, wait from m_c + %0d, timeout due at m_c + %0d, far end silent from m_c + %0d, BACKOFF at m_c + %0d",
+         cable_name, ppm, converge_slot, gate_start - converge_slot, GateTimeout * 1024,
+         drop_slot - converge_slot, fail_slot - converge_slot));
+  tb_check(cause == int'(CauseTimeout) && retries_left == 2, $sformatf(
+           "slave: cause %0d and %0d retries left after the timeout", cause, retries_left));
+  // the next window end after the drop, or the one after it, ends inactive, and
+  // the timeout comes one slot after that window end's decision slot
+  tb_check(fail_slot > drop_slot + 3 && fail_slot <= drop_slot + 2 * 256 + 4 &&
+               (fail_slot - 4 - converge_slot) % 256 == 255, $sformatf(
+           "slave: BACKOFF %0d slots after the far end fell silent, not 4 after a window end",
+           fail_slot - drop_slot));
+  tb_check(phases_contain(EndSlave, "LOAD CONV BACKOFF"), "slave: CONVERGE did not end in BACKOFF");
+  tb_check(slave.irq_seen[IrqLinkUp] == 0, "slave: DATA entered during the wait");
+endtask

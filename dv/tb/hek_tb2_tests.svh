@@ -424,6 +424,7 @@ task automatic run_test();
     "slave_alone": test_slave_alone();
     "master_alone": test_master_alone();
     "gate_bound": test_gate_bound();
+    "gate_timeout": test_gate_timeout();
     default: begin
       if (test_name.len() == 8 && test_name.substr(0, 6) == "sweep2_") begin
         point = test_name.substr(7, 7).atoi();
