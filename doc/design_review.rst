@@ -443,10 +443,11 @@ on the DFE's MSE estimate, before its specification was written.
        its gate runs out (a relation in the specification's settings for two PHYs).
      - ``make twin-master``, which fails on a row below 22 dB over the first 2,000
        DATA symbols or over the run, or on a gate that ran out; the probe and
-       register unit testbenches. The test ``gate_bound``, which forces the bound
-       to run out, and the 22 dB checks at both ends of every ``link``, ``link2``
-       and sweep test come with the reference model's gate and are not in the
-       suite yet.
+       register unit testbenches; the gate checks of ``make model-test``; the
+       top-level tests ``gate_bound``, which forces the bound to run out at both
+       ends, and ``gate_timeout``, where the CONVERGE timeout falls due during a
+       wait; and the 22 dB checks from DATA entry at both ends of every ``link2``,
+       start-order and sweep test and at the block of ``link``.
 
 The review also checked cases that held. The master transmits the PCS symbols
 throughout CONVERGE, and its TX does not depend on its equalizer, so the reload at

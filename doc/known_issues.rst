@@ -43,12 +43,6 @@ Features not built yet
        did not end within five minutes. The LOAD and HOLD bounds are proved under
        an assumption on the block results of ``hek_rxfront`` (at most one a slot,
        and the next within 64 slots), which is checked in simulation only.
-   * - checks of the MSE gate at the top level
-     - The test ``gate_bound``, which forces the gate's bound to run out, and the
-       22 dB checks at both ends over the first 2,000 DATA symbols and over the run
-       of every ``link``, ``link2`` and sweep test are written with the reference
-       model's gate and are not in the suite yet. Until then the top-level tests
-       compare the RTL's gated DATA entry against a model without the gate.
    * - gate-level tests beyond reset
      - Synthesis drops the slicer fields q, d and data from hek_dfe's port because no
        unit reads them, so the testbench's slicer stream cannot be compared on the
@@ -73,16 +67,35 @@ Weaknesses
   restructure.
 - The layout carries about 7,100 hold delay cells, because the clock uncertainty of
   0.2 ns in the constraints also applies to hold. The constraint was not changed.
-- The master enters DATA far from converged. Over the first 2,000 DATA symbols of
-  the eight start-order tests on c1000 its slicer SNR was 20.3 to 20.9 dB, against
-  28.8 to 32.8 dB at the slave (``make test TEST=order_together CABLE=c1000
-  PPM=+100 SEED=1``). It reaches 31.3 to 31.8 dB over 200,000 symbols in ``link2``
-  on c1000 at +100 and -100 ppm with seeds 1 to 4.
-- In the link phase sweep on c1000 at +100 and -100 ppm every point reaches DATA
-  with no symbol error, but the master's slicer SNR over the 5,000 symbols after
-  DATA entry is as low as 19.7 dB at two of the sixteen points (far-end phases
-  about 0.73 and 0.23), against 29.3 to 30.7 dB at the slave. The sweep has no SNR
-  target.
+- The master's margin at DATA entry is small. With the MSE gate its slicer SNR
+  over the first 2,000 DATA symbols was 24.1 to 33.1 dB in the nine start-order
+  tests (lowest in ``make test TEST=order_master_resid CABLE=c1000 PPM=0
+  SEED=6``) and 24.7 to 30.8 dB over the 56 sweep points, against the 22 dB that
+  every ``link``, ``link2``, start-order and sweep test now checks at both ends.
+  Over the same tests the slave had 24.2 to 30.4 dB, and no end's gate ran out.
+  Each figure comes from one seed.
+- The specification does not say in which cycle a symbol is judged against
+  ``DATA_THR``, ``GATE_THR`` and ``GATE_WINDOWS``. A write of ``DATA_THR`` that
+  completed in slot cycle 3 of slot w made symbol w - 1 bad in the RTL, while the
+  model judges a symbol when its pair closes and starts with symbol w, so the two
+  took a CONVERGE timeout one slot apart. The top-level tests therefore make bad
+  symbols from the line, and the model's own checks write the thresholds in slot
+  cycle 0.
+- In the phase sweep the slave's figure over its first 2,000 DATA symbols is the
+  same at every point of one cable and offset, because the sweep delays only the
+  slave-to-master path and the slave enters DATA before the master. The sweep
+  varies the master alone.
+- The run figures of the start-order tests and the sweep cover only their short
+  runs (2,000 and 5,000 checked decisions), so at the master they hold nearly the
+  same symbols as the entry figure.
+- START, STOP, strobe loss and link loss around a wait of the MSE gate, a write of
+  ``GATE_WINDOWS`` during a wait, and ``GATE_EXPIRED`` being kept or cleared by
+  them are checked on the model alone (``make model-test``). Against the RTL, the
+  top level runs the bound (``gate_bound``) and the timeout held off during a wait
+  (``gate_timeout``), each on one seed. ``dv/cov/hek_cover.sv`` has no cover point
+  for the gate yet.
+- The gate checks of ``make model-test`` count DATA entry with code written from
+  the same reading of the specification as the model.
 - ``make twin-master`` runs one seed at 0 ppm. With the MSE gate at its defaults
   its lowest rows over the first 2,000 DATA symbols are c1000 at far-end phases
   0.375 and 0.875 (24.9 and 25.6 dB), and the longest wait of the gate is 11,165

@@ -52,6 +52,18 @@ phase step and every interrupt event. APB reads are compared under the model's
 mask of bits it predicts exactly at that cycle. The first mismatch stops the test
 with its seed, cycle, slot, stream, index, expected and observed values.
 
+The model has directed checks of its own (``make model-test``), each worked out
+from the specification on the model's streams rather than from the model's state.
+For DATA entry the check counts good symbols and runs the MSE gate on the slicer
+stream itself, with the register settings that each case writes, and compares the
+first DATA slot, ``GATE_EXPIRED`` and the CONVERGE timeout slot with the model's.
+The cases are a pass on the threshold in both roles (the master after a wait), the
+specification's own example of a bound of two windows, a bound of 0, a bound
+shortened by a write during the wait, a bad symbol that ends a wait and a second
+wait with its own bound, ``GATE_EXPIRED`` kept through link loss, strobe loss and
+STOP and cleared by START, a START during a wait, and the CONVERGE timeout held
+off while a wait runs and taken one slot after a bad symbol ends it.
+
 Tests
 -----
 
@@ -92,7 +104,8 @@ from a random initial state with assertions on.
        APB equals the true echo within one LSB, at converter latency 0 and 7
    * - ``link``
      - slave-mode startup to DATA, slicer SNR and symbol errors at +-100 ppm, with
-       the echo transient of every phase step present in the channel
+       the echo transient of every phase step present in the channel, and the
+       slicer SNR from DATA entry on (below)
    * - ``link_loss``
      - the far end stops in DATA, and the block goes to IDLE with cause LINK_LOSS
    * - ``readback``
@@ -108,6 +121,27 @@ It sends for 520 blocks from the third block of QUIET on and then stays silent
 until the slave reaches CONVERGE, and the tests set ``SLAVE_QUIET`` to 2. The
 FFE main tap is left at its reset value, because a master picks the stronger
 phase itself.
+
+Slicer SNR from DATA entry
+--------------------------
+
+The slicer SNR is taken from the slicer probe point over the symbols of DATA pairs
+(the probe's data flag). With err[m] = q[m] - 8192 d[m] and the far end's PAM3
+symbols equally likely at +-8192, it is
+
+    SNR = 10 log10((2/3) * 8192^2 * N / sum of err[m]^2)
+
+over N symbols, so it counts every symbol, also one that would be decided wrongly.
+``dv/tb/hek_tb_data_snr.svh`` keeps two figures per block: the first 2,000 DATA
+symbols after each DATA entry, and every DATA symbol of the run. A DATA stretch
+starts with the first DATA symbol that follows a CONVERGE symbol, so a retrain
+gets a figure of its own, and a stretch cut short before 2,000 symbols counts only
+in the run's figure. ``link`` checks both figures at its one block, and ``link2``,
+every ``order_*`` test and every ``sweep2_*`` point check them at both ends. Every
+entry figure that is complete and the run's figure must be at least 22 dB, the
+requirements' slave-mode target, and at least one entry figure must be complete.
+Each test prints both figures and ``GATE_EXPIRED`` of each end, read from
+``HEK_STATUS`` over APB and compared with the model.
 
 Each test runs on the fixed cable and seed of its line in ``dv/tests/suite.txt``.
 A test that fails for a reason outside the testbench stays in the suite, listed as
@@ -254,7 +288,8 @@ model against the single-ended channel and against a direct sum.
      - checks
    * - ``link2``
      - both ends reach DATA, the slave within 60,000 symbols of its probe end, SNR
-       of at least 22 dB and no symbol errors in 200,000 symbols at both ends
+       of at least 22 dB over the 200,000 checked symbols and from DATA entry, and
+       no symbol errors in 200,000 symbols at both ends
    * - ``order_together``, ``order_master_first``, ``order_slave_first``,
        ``order_slave_in_probe``, ``order_slave_resid``, ``order_master_resid``,
        ``order_retrain_master``, ``order_retrain_slave``, ``order_slave_reset``
@@ -268,7 +303,23 @@ model against the single-ended channel and against a direct sum.
      - master-mode phase sweep: the slave-to-master path is delayed by k/8 symbol on
        every cable at 0 ppm, and on c1000 also at +100 and -100 ppm, where the
        master's phase window meets a slave that is still pulling in. Every point
-       reaches DATA with no symbol errors
+       reaches DATA with no symbol errors and 22 dB from DATA entry at both ends
+   * - ``gate_bound``
+     - ``GATE_THR`` is 0 at both ends, so no mse passes the MSE gate and each end
+       enters DATA when ``GATE_WINDOWS`` (4 here) window ends have passed after
+       m0. The scoreboard holds each block's phase to its model in every cycle,
+       the test holds the model's DATA slot to the fourth window end after m0
+       plus 3, worked out from the model's own m_c and m0, and ``GATE_EXPIRED``
+       must read 1 at both ends. The SNR figures are printed but not held to
+       22 dB, because this entry does not wait for the gate
+   * - ``gate_timeout``
+     - the slave's ``CONV_TIMEOUT`` (6,144 slots) falls due while its gate waits on
+       a ``GATE_THR`` of 0, and no attempt fails. The master's signal then drops
+       by 60 dB at the slave's ADC, the next activity window ends inactive, and
+       the timeout must come one slot after that window end's decision slot, with
+       cause TIMEOUT and two retries left. The line makes the bad symbol rather
+       than a register write, because the specification does not give the cycle
+       in which a symbol is judged against the thresholds
 
 Coverage
 --------

@@ -80,13 +80,13 @@ register defaults unless the test sets a field. The cable models are those of
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 72.5 (72.5, 72.6), c300_stub 77.7 (75.4, 78.0), short 69.3 (70.3, 70.6), c_tail 64.5 (64.2, 64.6), c1000_open 23.3 dB | `make test TEST=probe_init CABLE=... SEED=...` |
 | ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.3 (59.4, 60.3), c300_stub 60.6 (59.4, 60.7), short 56.8 (56.6, 56.9), c_tail 55.7 (55.9, 55.3) dB, c1000_open not reached | `make test TEST=probe_init CABLE=... SEED=...` |
 | initial ERLE with a 0.37 LSB offset and an echo 20 dB below full scale | at least 45 dB | 71.1 dB | `make test TEST=dc_fraction CABLE=c1000 SEED=23` |
-| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 5,401, 29.9 dB, 0 errors in 200,056 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
-| slave mode, c1000 -100 ppm | as above | DATA after 6,491, 30.0 dB, 0 errors in 200,071 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
-| slave mode, c300_stub +100 ppm | as above | DATA after 5,263, 34.1 dB, 0 errors in 200,057 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 5,844, SNR 34.6 dB (master 34.8 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, short -100 ppm | as above | slave DATA after 5,909, SNR 36.6 dB (master 35.0 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
-| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 5,359 and 7,488, SNR 30.2 and 30.0 dB (master 31.7 and 31.5 dB, DATA 52,083 and 52,097 symbols after its own probe), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
-| master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points at 0 ppm, and 16 of 16 on c1000 at +100 and -100 ppm | `make test` (lines `sweep2_0` to `sweep2_7`) |
+| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 7,422, 30.1 dB (27.2 dB over the first 2,000 DATA symbols), 0 errors in 200,073 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
+| slave mode, c1000 -100 ppm | as above | DATA after 7,826, 30.1 dB (24.6 dB over the first 2,000), 0 errors in 200,071 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
+| slave mode, c300_stub +100 ppm | as above | DATA after 5,910, 34.3 dB (24.2 dB over the first 2,000), 0 errors in 200,069 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 6,370, SNR 34.6 dB (master 35.0 dB), over the first 2,000 DATA symbols 27.8 dB (master 32.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, short -100 ppm | as above | slave DATA after 6,700, SNR 36.6 dB (master 35.0 dB), over the first 2,000 DATA symbols 30.0 dB (master 25.9 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
+| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 9,311 and 12,254, SNR 30.4 and 30.2 dB (master 33.7 and 33.8 dB, DATA 60,103 and 61,337 symbols after its own probe), over the first 2,000 DATA symbols 24.5 and 25.1 dB (master 25.1 and 25.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
+| master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable, SNR 22 dB at both ends over the first 2,000 DATA symbols and over the run | 40 of 40 points at 0 ppm, and 16 of 16 on c1000 at +100 and -100 ppm; lowest master figure over the first 2,000 DATA symbols 24.7 dB (c1000, 0 ppm) | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | RTL line and branch coverage over the single-instance suite | at least 90% each | 98.2% of lines (910 of 927), 92.6% of branches (515 of 556) | `make coverage` |
 | formal proofs | every one passes | 9 of 9 tasks, and the bound properties hold in the simulated run | `make formal` |
 | layout of the whole design (34,596 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 45,993 cells, 833,494 um2, 67.3% of a 1,322,450 um2 die | `make pnr` |
