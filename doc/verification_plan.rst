@@ -52,11 +52,10 @@ phase step and every interrupt event. APB reads are compared under the model's
 mask of bits it predicts exactly at that cycle. The first mismatch stops the test
 with its seed, cycle, slot, stream, index, expected and observed values.
 
-The model has directed checks of its own (``make model-test``), each worked out
-from the specification on the model's streams rather than from the model's state.
-For DATA entry the check counts good symbols and runs the MSE gate on the slicer
-stream itself, with the register settings that each case writes, and compares the
-first DATA slot, ``GATE_EXPIRED`` and the CONVERGE timeout slot with the model's.
+The model has directed checks of its own (``make model-test``). For DATA entry
+they count good symbols and run the MSE gate themselves on the model's slicer
+stream, with the register settings that each case writes, and compare the first
+DATA slot, ``GATE_EXPIRED`` and the CONVERGE timeout slot with the model's.
 The cases are a pass on the threshold in both roles (the master after a wait), the
 specification's own example of a bound of two windows, a bound of 0, a bound
 shortened by a write during the wait, a bad symbol that ends a wait and a second
@@ -315,8 +314,9 @@ model against the single-ended channel and against a direct sum.
    * - ``gate_timeout``
      - the slave's ``CONV_TIMEOUT`` (6,144 slots) falls due while its gate waits on
        a ``GATE_THR`` of 0, and no attempt fails. The master's signal then drops
-       by 60 dB at the slave's ADC, the next activity window ends inactive, and
-       the timeout must come one slot after that window end's decision slot, with
+       by 60 dB at the slave's ADC, one of the next two activity windows ends
+       inactive, and the timeout must come one slot after that window end's
+       decision slot, with
        cause TIMEOUT and two retries left. The line makes the bad symbol rather
        than a register write, because the specification does not give the cycle
        in which a symbol is judged against the thresholds
