@@ -316,10 +316,9 @@ model against the single-ended channel and against a direct sum.
        a ``GATE_THR`` of 0, and no attempt fails. The master's signal then drops
        by 60 dB at the slave's ADC, one of the next two activity windows ends
        inactive, and the timeout must come one slot after that window end's
-       decision slot, with
-       cause TIMEOUT and two retries left. The line makes the bad symbol rather
-       than a register write, because the specification does not give the cycle
-       in which a symbol is judged against the thresholds
+       decision slot, with cause TIMEOUT and two retries left. The line makes the
+       bad symbol rather than a register write, because the specification does
+       not give the cycle in which a symbol is judged against the thresholds
 
 Coverage
 --------
