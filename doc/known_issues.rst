@@ -93,8 +93,8 @@ Weaknesses
 - START, STOP, strobe loss and link loss around a wait of the MSE gate, a write of
   ``GATE_WINDOWS`` during a wait, and ``GATE_EXPIRED`` being kept or cleared by
   them are checked on the model alone (``make model-test``). Against the RTL, the
-  top level runs the bound (``gate_bound``) and the timeout held off during a wait
-  (``gate_timeout``), each on one seed. ``dv/cov/hek_cover.sv`` has no cover point
+  top level runs the bound (``gate_bound`` and ``gate_bound_max``) and the timeout
+  held off during a wait (``gate_timeout``), each on one seed. ``dv/cov/hek_cover.sv`` has no cover point
   for the gate yet.
 - The gate checks of ``make model-test`` count DATA entry with code written from
   the same reading of the specification as the model.

@@ -303,14 +303,15 @@ model against the single-ended channel and against a direct sum.
        every cable at 0 ppm, and on c1000 also at +100 and -100 ppm, where the
        master's phase window meets a slave that is still pulling in. Every point
        reaches DATA with no symbol errors and 22 dB from DATA entry at both ends
-   * - ``gate_bound``
+   * - ``gate_bound``, ``gate_bound_max``
      - ``GATE_THR`` is 0 at both ends, so no mse passes the MSE gate and each end
-       enters DATA when ``GATE_WINDOWS`` (4 here) window ends have passed after
-       m0. The scoreboard holds each block's phase to its model in every cycle,
-       the test holds the model's DATA slot to the fourth window end after m0
-       plus 3, worked out from the model's own m_c and m0, and ``GATE_EXPIRED``
-       must read 1 at both ends. The SNR figures are printed but not held to
-       22 dB, because this entry does not wait for the gate
+       enters DATA when ``GATE_WINDOWS`` window ends have passed after m0 (4, and
+       the largest bound of 255, which also holds off the default CONVERGE
+       timeout at both ends). The scoreboard holds each block's phase to its model
+       in every cycle, the test holds the model's DATA slot to the last window end
+       of the bound plus 3, worked out from the model's own m_c and m0, and
+       ``GATE_EXPIRED`` must read 1 at both ends. The SNR figures are printed but
+       not held to 22 dB, because this entry does not wait for the gate
    * - ``gate_timeout``
      - the slave's ``CONV_TIMEOUT`` (6,144 slots) falls due while its gate waits on
        a ``GATE_THR`` of 0, and no attempt fails. The master's signal then drops

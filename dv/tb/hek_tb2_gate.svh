@@ -1,4 +1,4 @@
-// Slicer SNR checks from DATA entry at both ends, and the test of the MSE gate's bound
+// Slicer SNR checks from DATA entry at both ends, and the tests of the MSE gate
 
 import "DPI-C" function longint hek_model_gate_start();
 
@@ -18,12 +18,14 @@ task automatic check_link_snr(string label);
 endtask
 
 // gate_bound: a GATE_THR of 0 is never passed, so each end enters DATA when its
-// bound of GateBoundWindows window ends after m0 runs out, with GATE_EXPIRED set.
-// The scoreboard holds the block's phase to the model's in every cycle, and the
-// test holds the model's DATA slot to the bound worked out from its own m_c and m0.
+// bound of window ends after m0 runs out, with GATE_EXPIRED set. The scoreboard
+// holds the block's phase to the model's in every cycle, and the test holds the
+// model's DATA slot to the bound worked out from its own m_c and m0.
+// gate_bound_max takes the largest bound, 255 windows.
 localparam int GateBoundWindows = 4;
+localparam int GateBoundMax = 255;
 
-task automatic test_gate_bound();
+task automatic test_gate_bound(int windows);
   longint converge_slot[NumEnds];
   longint data_slot[NumEnds];
   longint gate_start[NumEnds];
@@ -35,9 +37,9 @@ task automatic test_gate_bound();
   bit gate_bit;
   bit reached;
   int phase;
-  begin_link(4_000_000);
-  master.apb_write(master.addr_data_gate, GateBoundWindows << 16);
-  slave.apb_write(slave.addr_data_gate, GateBoundWindows << 16);
+  begin_link(6_000_000);
+  master.apb_write(master.addr_data_gate, windows << 16);
+  slave.apb_write(slave.addr_data_gate, windows << 16);
   for (int e = 0; e < NumEnds; e++) begin
     converge_slot[e] = -1;
     data_slot[e] = -1;
@@ -47,7 +49,7 @@ task automatic test_gate_bound();
 
   // m_c, m0 and the DATA slot of each end's model, in the model's own slot count
   start = cycle;
-  while (cycle - start < 1_500_000 && (data_slot[EndMaster] < 0 || data_slot[EndSlave] < 0)) begin
+  while (cycle - start < 3_000_000 && (data_slot[EndMaster] < 0 || data_slot[EndSlave] < 0)) begin
     @(posedge clk);
     for (int e = 0; e < NumEnds; e++) begin
       hek_model_select(e);
@@ -68,17 +70,17 @@ task automatic test_gate_bound();
     // window ends are the symbols with (m - m_c) mod 256 = 255, m0 itself not counted
     window_end = converge_slot[e] + 256 * ((gate_start[e] - converge_slot[e]) / 256) + 255;
     if (window_end <= gate_start[e]) window_end += 256;
-    window_end += 256 * (GateBoundWindows - 1);
+    window_end += 256 * (windows - 1);
     figure($sformatf(
-           "gate_bound %s %s %0.1f ppm: m_c %0d, wait from m_c + %0d, DATA at m_c + %0d, bound end m_c + %0d",
-           end_name(e), cable_name, ppm, converge_slot[e], gate_start[e] - converge_slot[e],
+           "%s %s %s %0.1f ppm: m_c %0d, wait from m_c + %0d, DATA at m_c + %0d, bound end m_c + %0d",
+           test_name, end_name(e), cable_name, ppm, converge_slot[e], gate_start[e] - converge_slot[e],
            data_slot[e] - converge_slot[e], window_end - converge_slot[e]));
     tb_check(converge_slot[e] >= 0 && gate_start[e] >= converge_slot[e] &&
                  data_slot[e] == window_end + 3, $sformatf(
              "%s: the model's DATA slot is not 3 after the %0d-th window end after m0",
-             end_name(e), GateBoundWindows));
-    if (e == EndMaster) master.data_snr_figures("gate_bound master", entry_db, whole_db, gate_bit);
-    else slave.data_snr_figures("gate_bound slave", entry_db, whole_db, gate_bit);
+             end_name(e), windows));
+    if (e == EndMaster) master.data_snr_figures({test_name, " master"}, entry_db, whole_db, gate_bit);
+    else slave.data_snr_figures({test_name, " slave"}, entry_db, whole_db, gate_bit);
     tb_check(gate_bit, $sformatf("%s: GATE_EXPIRED clear after the bound ran out", end_name(e)));
   end
   expect_phases(EndMaster, "QUIET PROBE CORR LOAD HOLD CONV DATA");

@@ -423,7 +423,8 @@ task automatic run_test();
     "order_slave_reset": test_order_slave_reset();
     "slave_alone": test_slave_alone();
     "master_alone": test_master_alone();
-    "gate_bound": test_gate_bound();
+    "gate_bound": test_gate_bound(GateBoundWindows);
+    "gate_bound_max": test_gate_bound(GateBoundMax);
     "gate_timeout": test_gate_timeout();
     default: begin
       if (test_name.len() == 8 && test_name.substr(0, 6) == "sweep2_") begin
