@@ -1193,9 +1193,12 @@ the number of window ends from m0 + 1 to m is at least ``GATE_WINDOWS``, and at 
 itself when ``GATE_WINDOWS`` is 0 at m0. A wait therefore lasts at most
 256 * ``GATE_WINDOWS`` symbols, and a block whose MSE never passes the gate still
 enters DATA on the good-symbol count, so a link never fails on the gate alone.
-``GATE_THR`` and ``GATE_WINDOWS`` for symbol m are the values in force at the
-phase-1 strobe of pair m, as for ``DATA_THR``, so a write during a wait applies
-from the next symbol on and the window ends already counted stay counted. The
+A symbol m is judged against ``DATA_THR``, ``GATE_THR`` and ``GATE_WINDOWS``
+after the phase-1 strobe of pair m and before slot m + 2 starts, and the cycle
+inside that stretch is not specified. A write that completes in it may apply to
+symbol m or only from symbol m + 1 on, so firmware that needs a given symbol
+judged by a new value writes it before the phase-1 strobe of that symbol's pair.
+A write during a wait leaves the window ends already counted as counted. The
 counter reaches 2^``HOLD_EXP`` when it becomes at least that value, so a
 ``HOLD_EXP`` lowered below the running count starts the wait at the next good
 symbol. Once symbol m has decided DATA, the symbols m + 1 and m + 2 change

@@ -29,24 +29,6 @@ and reports them without failing.
        the far end silent. A one-pole fit
        to the table allows 49.3 dB against a white input. The 55 dB target is
        stated with the far end transmitting, which an open line has none of.
-   * - every top-level test that waits on the MSE gate before DATA
-     - The RTL enters DATA through the MSE gate and the reference model does not
-       have the gate yet, so the per-symbol comparison fails at the first DATA
-       entry that the gate delays, and the test stops there. ``link`` and
-       ``link2`` on c1000 at +100 ppm with seed 3 and ``order_together`` on c1000
-       at +100 ppm with seed 1 fail this way at the slave's DATA entry. The
-       figures of the measured results that depend on the time of DATA entry
-       were taken before the gate.
-   * - ``strobe_glitch`` on short, seed 4 (residual stream against the reference model)
-     - With the current short table the test's extra strobe in LOAD falls in the
-       load-pass slot and cuts it. For that pair the reference model takes the DC
-       register from ``dc_seed``, while the block's residuals keep the value from
-       before, so here they read one Q.8 unit below the model's. Run on with
-       ``+KEEP_GOING=1``, 76 residuals differ, all by that unit and all before the
-       DC loop of the next QUIET has settled, and the rest of the test agrees,
-       later load passes included. The specification does not say whether a cut
-       load pass sets the DC register, so it has to decide which side changes. The
-       suite list does not mark this test as known, so ``make test`` fails on it.
 
 Features not built yet
 ----------------------
@@ -62,12 +44,6 @@ Features not built yet
        did not end within five minutes. The LOAD and HOLD bounds are proved under
        an assumption on the block results of ``hek_rxfront`` (at most one a slot,
        and the next within 64 slots), which is checked in simulation only.
-   * - checks of the MSE gate at the top level
-     - The test ``gate_bound``, which forces the gate's bound to run out, and the
-       22 dB checks at both ends over the first 2,000 DATA symbols and over the run
-       of every ``link``, ``link2`` and sweep test are written with the reference
-       model's gate and are not in the suite yet. Until then the top-level tests
-       compare the RTL's gated DATA entry against a model without the gate.
    * - gate-level tests beyond reset
      - Synthesis drops the slicer fields q, d and data from hek_dfe's port because no
        unit reads them, so the testbench's slicer stream cannot be compared on the
@@ -104,32 +80,36 @@ Weaknesses
   gate, was also tried and made no difference (6,077 buffers, and 147 with the
   smaller margin), because the skew between the gates of a bank is only about
   0.02 ns once the clock tree is built.
-- Before the MSE gate the master entered DATA far from converged. Over the first
-  2,000 DATA symbols of the eight start-order tests on c1000 its slicer SNR was
-  20.3 to 20.9 dB, against 28.8 to 32.8 dB at the slave (``make test
-  TEST=order_together CABLE=c1000 PPM=+100 SEED=1``), and in the link phase sweep
-  on c1000 at +100 and -100 ppm it was as low as 19.7 dB over the 5,000 symbols
-  after DATA entry at two of the sixteen points. With the gate, and with the
-  testbench's ``+KEEP_GOING=1`` to run on past the model mismatch, these RTL
-  figures were read:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - test (c1000, +100 ppm)
-       - master
-       - slave
-     * - ``order_together``, seed 1, first 2,000 DATA symbols
-       - 25.7 dB, DATA 62,058 symbols after its probe
-       - 30.9 dB, DATA 7,416 symbols after its probe
-     * - ``link2``, seed 3, 200,000 symbols, no symbol errors
-       - 33.7 dB, DATA 60,103 symbols after its probe
-       - 30.4 dB, DATA 9,311 symbols after its probe
-     * - ``link``, seed 3, 200,073 symbols, no symbol errors
-       -
-       - 30.1 dB, DATA 7,422 symbols after its probe
-
-  The sweep and the other start orders were not run with the gate.
+- The master's margin at DATA entry is small. Before the MSE gate its slicer SNR
+  over the first 2,000 DATA symbols of the start-order tests on c1000 was 20.3 to
+  20.9 dB. With the gate it was 24.1 to 33.1 dB in the nine start-order
+  tests (lowest in ``make test TEST=order_master_resid CABLE=c1000 PPM=0
+  SEED=6``) and 24.7 to 30.8 dB over the 56 sweep points, against the 22 dB that
+  every ``link``, ``link2``, start-order and sweep test now checks at both ends.
+  Over the same tests the slave had 24.2 to 30.4 dB, and no end's gate ran out.
+  Each figure comes from one seed.
+- The specification does not say in which cycle a symbol is judged against
+  ``DATA_THR``, ``GATE_THR`` and ``GATE_WINDOWS``. A write of ``DATA_THR`` that
+  completed in slot cycle 3 of slot w made symbol w - 1 bad in the RTL, while the
+  model judges a symbol when its pair closes and starts with symbol w, so the two
+  took a CONVERGE timeout one slot apart. The top-level tests therefore make bad
+  symbols from the line, and the model's own checks write the thresholds in slot
+  cycle 0.
+- In the phase sweep the slave's figure over its first 2,000 DATA symbols is the
+  same at every point of one cable and offset, because the sweep delays only the
+  slave-to-master path and the slave enters DATA before the master. The sweep
+  varies the master alone.
+- The run figures of the start-order tests and the sweep cover only their short
+  runs (2,000 and 5,000 checked decisions), so at the master they hold nearly the
+  same symbols as the entry figure.
+- START, STOP, strobe loss and link loss around a wait of the MSE gate, a write of
+  ``GATE_WINDOWS`` during a wait, and ``GATE_EXPIRED`` being kept or cleared by
+  them are checked on the model alone (``make model-test``). Against the RTL, the
+  top level runs the bound (``gate_bound`` and ``gate_bound_max``) and the timeout
+  held off during a wait (``gate_timeout``), each on one seed. ``dv/cov/hek_cover.sv`` has no cover point
+  for the gate yet.
+- The gate checks of ``make model-test`` count DATA entry with code written from
+  the same reading of the specification as the model.
 - A far end that falls silent while the MSE gate waits lets the gate pass: with
   every decision 0 the slicer error is small, so the mse falls below ``GATE_THR``
   within about 66 symbols while the last finished activity window is still
