@@ -30,10 +30,13 @@
 #define HEK_COEF_DATA 0x60u
 #define HEK_DC_CFG 0x64u
 #define HEK_PEER 0x68u
+#define HEK_TAIL 0x70u
+#define HEK_TAIL_GAIN 0x74u
 
 /* Number of 32-bit words in the map. Every offset from HEK_REG_COUNT * 4 up to
-   0xFC is unmapped and answers with PSLVERR. */
-#define HEK_REG_COUNT 27u
+   0xFC is unmapped and answers with PSLVERR, and so does HEK_UNMAPPED below it. */
+#define HEK_REG_COUNT 30u
+#define HEK_UNMAPPED 0x6Cu
 
 /* field access: value of field F in a register word, and a field value placed */
 #define HEK_GET(word, F) (((word) & F##_MASK) >> F##_SHIFT)
@@ -264,5 +267,21 @@
 #define HEK_PEER_SLAVE_QUIET_SHIFT 16
 #define HEK_PEER_SLAVE_QUIET_MASK 0x00FF0000u
 #define HEK_PEER_RESET 0x00204224u
+
+/* HEK_TAIL (POLE and TAIL_EN are taken at QUIET entry) */
+#define HEK_TAIL_POLE_SHIFT 0
+#define HEK_TAIL_POLE_MASK 0x0000000Fu
+#define HEK_TAIL_EN_SHIFT 8
+#define HEK_TAIL_EN_MASK 0x00000100u
+#define HEK_TAIL_STEP_SHIFT 12
+#define HEK_TAIL_STEP_MASK 0x0000F000u
+#define HEK_TAIL_RESET 0x0000E105u
+
+/* HEK_TAIL_GAIN: bits 23 to 8 of k_0 and k_1 (Q7.8, signed) */
+#define HEK_TAIL_GAIN_K0_SHIFT 0
+#define HEK_TAIL_GAIN_K0_MASK 0x0000FFFFu
+#define HEK_TAIL_GAIN_K1_SHIFT 16
+#define HEK_TAIL_GAIN_K1_MASK 0xFFFF0000u
+#define HEK_TAIL_GAIN_RESET 0x00000000u
 
 #endif

@@ -45,6 +45,8 @@ static const struct hek_dpi_entry hek_dpi_table[] = {
     HEK_DPI_ENTRY(HEK_COEF_SEL_RESET), HEK_DPI_ENTRY(HEK_COEF_DATA_RESET),
     HEK_DPI_ENTRY(HEK_DC_CFG_RESET), HEK_DPI_ENTRY(HEK_ID_VALUE),
     HEK_DPI_ENTRY(HEK_PEER),        HEK_DPI_ENTRY(HEK_PEER_RESET),
+    HEK_DPI_ENTRY(HEK_TAIL),        HEK_DPI_ENTRY(HEK_TAIL_RESET),
+    HEK_DPI_ENTRY(HEK_TAIL_GAIN),   HEK_DPI_ENTRY(HEK_TAIL_GAIN_RESET),
 };
 
 /* 1 and the value when the headers define the name, else 0 */
