@@ -282,6 +282,9 @@ int hek_model_retries_left(void) { return the_model()->retries_left; }
 int hek_model_irq_status(void) { return (int)the_model()->irq_status; }
 int hek_model_tdr(void) { return (int)the_model()->tdr; }
 int hek_model_ec_defined(void) { return !the_model()->words_undefined; }
+int hek_model_tail_gain(int p) { return p == 0 || p == 1 ? the_model()->tail_k[p] : 0; }
+int hek_model_tail_unit(void) { return the_model()->tail_u; }
+int hek_model_tail_state(int p) { return p == 0 || p == 1 ? the_model()->tail_t[p] : 0; }
 
 int hek_model_irq(void) {
   struct hek_model *m = the_model();

@@ -87,7 +87,10 @@ void hek_m_sample(struct hek_model *m, int p, int y) {
   e = hek_sat(hek_asr(res, 8), 12);
   m->energy_sum += e * e;
 
-  if (m->attempt_active) correlate(m, p, y, clip);
+  if (m->attempt_active) {
+    correlate(m, p, y, clip);
+    hek_m_tail_sample(m, p, y);
+  }
 
   /* AGC and equalizer input */
   if (hek_m_eq_phase(tag)) {
@@ -179,6 +182,7 @@ static void tdr_publish(struct hek_model *m) {
 void hek_m_cut(struct hek_model *m) {
   long long a = m->attempt;
   int latency = m->latency;
+  hek_m_tail_cut(m);
   m->cut = 1;
   m->tdr_pending = 0;
   if (m->attempt_active && a >= latency + HEK_CORR_FIRST + 1 && a <= latency + HEK_LOAD_PASS) {
@@ -195,6 +199,7 @@ void hek_m_slot_dsp(struct hek_model *m) {
 
   m->cut = 0;
   m->tdr_pending = 0;
+  hek_m_tail_slot(m);
   m->filter_previous = m->filter_slot;
   m->filter_slot = m->attempt_active && a >= latency + HEK_FILTER_FIRST && hek_m_filter_phase(m->phase);
   if (m->filter_slot) {
@@ -205,7 +210,7 @@ void hek_m_slot_dsp(struct hek_model *m) {
       for (j = 0; j < HEK_SPAN; j++) {
         sum += hek_asr(m->word[2 * j + p], 8) * hek_m_x(m, s - 1 - latency - j);
       }
-      m->est[p] = (int32_t)sum;
+      m->est[p] = (int32_t)(sum + hek_asr(m->tail_t[p], 8));
     }
   } else {
     m->est[0] = 0;
@@ -232,6 +237,7 @@ void hek_m_slot_dsp(struct hek_model *m) {
 /* load pass, at the end of its slot */
 void hek_m_slot_end_dsp(struct hek_model *m) {
   int k;
+  hek_m_tail_slot_end(m);
   if (m->tdr_pending && !m->cut) tdr_publish(m);
   if (m->cut) return;
   if (m->phase != PH_LOAD || !m->attempt_active || !m->sums_ready) return;

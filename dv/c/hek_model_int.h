@@ -68,7 +68,7 @@ enum {
 #define HEK_CMD_WAIT 12
 #define HEK_X_RING 512
 #define HEK_EQ_RING 128
-#define HEK_NUM_REGS 27
+#define HEK_NUM_REGS 30
 #define HEK_HISTORY 64
 #define HEK_COEF_LOG 4096
 #define HEK_EQ_HOLD 1024
@@ -78,6 +78,12 @@ enum {
 #define HEK_STEP_RING 4
 #define HEK_ARM_BLOCKS 512
 #define HEK_MEASURE_PAIRS 256
+
+/* echo tail: first slot of the warm unit state, its warm-up symbols, first estimate state */
+#define HEK_TAIL_WARM 96
+#define HEK_TAIL_WARM_SYMBOLS 512
+#define HEK_TAIL_GAIN_SLOT 32867
+#define HEK_TAIL_STATE_FIRST 32870
 
 /* largest MSE */
 #define HEK_MSE_MAX ((1 << 20) - 1)
@@ -108,6 +114,7 @@ struct hek_hooks {
   void (*load_pass)(struct hek_model *m, void *user);
   void (*converge_start)(struct hek_model *m, void *user);
   void (*quiet_entry)(struct hek_model *m, void *user);
+  void (*tail_lms)(struct hek_model *m, void *user);
 };
 
 struct hek_write {
@@ -158,6 +165,7 @@ struct hek_model {
   uint32_t coef_sel;
   uint32_t dc_cfg;
   uint32_t peer;
+  uint32_t tail;
 
   /* status registers */
   uint32_t irq_status;
@@ -271,6 +279,20 @@ struct hek_model {
   int32_t lms_res[2];
   int lms_tag;
 
+  /* echo tail */
+  int tail_pole;
+  int tail_on;
+  int32_t tail_u;
+  int32_t tail_u_previous;
+  int64_t tail_sum[2];
+  int32_t tail_k[2];
+  int32_t tail_k_next[2];
+  int32_t tail_t[2];
+  int32_t tail_w[2];
+  int tail_state_valid;
+  int tail_update_due;
+  int tail_undefined;
+
   /* equalizer */
   int eq_active;
   int32_t ffe[HEK_FFE_TAPS];
@@ -379,6 +401,31 @@ int32_t hek_m_eq_r(const struct hek_model *m, long long n, int p);
 void hek_m_timing_start(struct hek_model *m);
 void hek_m_timing_symbol(struct hek_model *m, long long n);
 int hek_m_timing_take(struct hek_model *m, long long slot, int *dir);
+
+/* echo tail (hek_model_tail.c) */
+struct hek_tail_pole {
+  int a;
+  int b;
+  int norm;
+};
+extern const struct hek_tail_pole hek_tail_poles[16];
+int64_t hek_m_tail_decay(int64_t z, int pole);
+int32_t hek_m_tail_unit_next(int32_t u, int x, int pole);
+int32_t hek_m_tail_unit_warm(uint32_t pn_seed, int pole);
+int32_t hek_m_tail_v(int32_t u);
+int64_t hek_m_tail_product_sum(int64_t sum, int y, int32_t u, int first);
+int32_t hek_m_tail_gain(int64_t sum, int64_t c, int pole);
+int32_t hek_m_tail_state_first(int32_t k, int32_t u);
+int32_t hek_m_tail_state_next(int32_t w, int x, int32_t k, int pole);
+void hek_m_tail_lms_step(int32_t k, int32_t t, int32_t u_previous, int32_t u, int32_t res, int step,
+                         int32_t *k_next, int32_t *w);
+void hek_m_tail_period_end(uint32_t pn_seed, int symbols[HEK_TAIL_WARM_SYMBOLS]);
+void hek_m_tail_quiet_entry(struct hek_model *m);
+void hek_m_tail_slot(struct hek_model *m);
+void hek_m_tail_sample(struct hek_model *m, int p, int y);
+void hek_m_tail_slot_end(struct hek_model *m);
+void hek_m_tail_lms(struct hek_model *m);
+void hek_m_tail_cut(struct hek_model *m);
 
 /* registers (hek_model_regs.c) */
 void hek_m_regs_reset(struct hek_model *m);

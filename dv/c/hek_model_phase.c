@@ -25,6 +25,7 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
       m->latency = (int)hek_field(m->ctrl, HEK_CTRL_CONV_LATENCY_MASK, HEK_CTRL_CONV_LATENCY_SHIFT);
       m->role = (int)hek_field(m->ctrl, HEK_CTRL_ROLE_MASK, HEK_CTRL_ROLE_SHIFT);
       m->pn_attempt_seed = m->pn_seed & 0x7FFFu;
+      hek_m_tail_quiet_entry(m);
       m->strobe_phase = 0;
       m->attempt_active = 0;
       m->attempt = -1;
@@ -364,6 +365,7 @@ void hek_m_slot_events(struct hek_model *m, int pcs_symbol) {
         m->held = 0;
         hek_m_sample(m, 0, m->held_y);
       }
+      hek_m_tail_lms(m);
       hek_m_lms_cycle(m);
       break;
     case 9:

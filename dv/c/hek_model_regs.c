@@ -4,6 +4,7 @@
 /* register index of a byte offset, -1 when unmapped */
 static int reg_index(int addr) {
   if (addr < 0 || (addr & 3) != 0 || addr >= (int)(HEK_REG_COUNT * 4)) return -1;
+  if (addr == (int)HEK_UNMAPPED) return -1;
   return addr >> 2;
 }
 
@@ -48,6 +49,7 @@ void hek_m_regs_reset(struct hek_model *m) {
   m->coef_sel = HEK_COEF_SEL_RESET;
   m->dc_cfg = HEK_DC_CFG_RESET;
   m->peer = HEK_PEER_RESET;
+  m->tail = HEK_TAIL_RESET;
   m->irq_status = HEK_IRQ_STATUS_RESET;
   m->tdr = HEK_TDR_RESET;
 }
@@ -223,6 +225,14 @@ static uint32_t reg_value(const struct hek_model *m, int index, uint32_t *unknow
     case HEK_PEER:
       value = m->peer;
       break;
+    case HEK_TAIL:
+      value = m->tail;
+      break;
+    case HEK_TAIL_GAIN:
+      value = (((uint32_t)hek_asr(m->tail_k[0], 8) << HEK_TAIL_GAIN_K0_SHIFT) & HEK_TAIL_GAIN_K0_MASK) |
+              (((uint32_t)hek_asr(m->tail_k[1], 8) << HEK_TAIL_GAIN_K1_SHIFT) & HEK_TAIL_GAIN_K1_MASK);
+      if (m->tail_undefined) *unknown = HEK_TAIL_GAIN_K0_MASK | HEK_TAIL_GAIN_K1_MASK;
+      break;
     default:
       break;
   }
@@ -342,6 +352,9 @@ void hek_m_apply_writes(struct hek_model *m) {
         break;
       case HEK_PEER:
         m->peer = data & (HEK_PEER_BLOCKS_MASK | HEK_PEER_TIMEOUT_MASK | HEK_PEER_SLAVE_QUIET_MASK);
+        break;
+      case HEK_TAIL:
+        m->tail = data & (HEK_TAIL_POLE_MASK | HEK_TAIL_EN_MASK | HEK_TAIL_STEP_MASK);
         break;
       default:
         break;
