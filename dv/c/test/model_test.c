@@ -6,6 +6,7 @@
 
 #include "../../../sw/hek_regs.h"
 #include "../hek_model.h"
+#include "../hek_model_int.h"
 #include "../hek_twin.h"
 
 #define MAX_SLOTS (1 << 18)
@@ -106,6 +107,9 @@ static int x_of(long long slot) {
 }
 
 static double true_echo;
+/* a one-pole echo beyond the span: gain per phase at lag 96, pole per symbol */
+static double tail_echo[2];
+static double tail_echo_pole;
 
 /* the far end sends in pairs [first, last) of its windows, or always without one */
 static void far_window_add(long long first, long long last) {
@@ -131,6 +135,14 @@ static int sample_value(long long n, int p) {
   int j;
   true_echo = 0.0;
   for (j = 0; j < TAPS / 2; j++) true_echo += echo[2 * j + p] * x_of(n - 1 - latency - j);
+  if (tail_echo[p] != 0.0) {
+    double weight = tail_echo[p];
+    long long m;
+    for (m = n - 97 - latency; m >= 0 && fabs(weight) > 1e-6; m--) {
+      true_echo += weight * x_of(m);
+      weight *= tail_echo_pole;
+    }
+  }
   value += true_echo;
   if (noise > 0.0) value += noise * (2.0 * uniform() - 1.0);
   if (far == 1) value += far_amplitude * (double)((int)(uniform() * 3.0) - 1);
@@ -310,6 +322,9 @@ static void start_over(void) {
   memset(phase_start, -1, sizeof(phase_start));
   memset(events, 0, sizeof(events));
   memset(echo, 0, sizeof(echo));
+  tail_echo[0] = 0.0;
+  tail_echo[1] = 0.0;
+  tail_echo_pole = 0.0;
   memset(eq_r, 0, sizeof(eq_r));
   memset(eq_seen, 0, sizeof(eq_seen));
   memset(z_of, 0, sizeof(z_of));
@@ -365,7 +380,8 @@ static void test_reset_values(void) {
       {0x24, 0x007A0040u}, {0x28, 16},          {0x2C, 0x00400A30u}, {0x30, 0x40001000u},
       {0x34, 0x4004ACE1u}, {0x38, 0x000DCCABu}, {0x3C, 0x0006C4A2u}, {0x40, 0x0006C4A2u},
       {0x44, 0x00000D03u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x58, 0x7FFFu},
-      {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204224u},
+      {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204224u}, {0x70, 0x0000E105u},
+      {0x74, 0},
   };
   size_t i;
   unsigned mask;
@@ -399,6 +415,11 @@ static void test_reset_values(void) {
   write_reg(PEER_ADDR, 0xFFFFFFFFu);
   value = read_reg(PEER_ADDR, &mask, &ok);
   CHECK(ok && value == 0x00FFF3FFu, "PEER after all ones 0x%08x", value);
+  write_reg(0x70, 0xFFFFFFFFu);
+  value = read_reg(0x70, &mask, &ok);
+  CHECK(ok && value == 0x0000F10Fu, "TAIL after all ones 0x%08x", value);
+  value = read_reg(0x78, &mask, &ok);
+  CHECK(!ok, "read of 0x78 must fail");
 }
 
 /* an independent PN15 generator, Fibonacci form of x^15 + x^14 + 1 */
@@ -1187,7 +1208,10 @@ static void test_hold(void) {
   CHECK(taps_equal(before), "EC taps changed in HOLD");
 
   /* The first CONVERGE slot updates with a HOLD residual, and PN symbols are
-     still in the lag span, so a real step there would show. */
+     still in the lag span, so a real step there would show. The EC's first gear
+     gets shift 0 here, so that one step moves a tap by whole LSB and the check
+     below does not hang on where the words' fraction bits happen to stand. */
+  write_reg(HEK_EC_GEAR, (HEK_EC_GEAR_RESET & ~HEK_GEAR_SHIFT_MASK));
   run_to_slot(mc + 1);
   CHECK(taps_equal(before), "EC taps changed in the first CONVERGE slot");
 
@@ -1765,12 +1789,431 @@ static void test_cut_slot(void) {
   CHECK(!hek_model_ec_defined() && events[2] == 1 && hek_model_cause() == 6,
         "cut correlation pass: defined %d, %lld failed attempts, cause %d", hek_model_ec_defined(),
         events[2], hek_model_cause());
+  value = read_reg(HEK_TAIL_GAIN, &mask, NULL);
+  CHECK(mask == 0, "HEK_TAIL_GAIN mask 0x%08x after a cut correlation pass, k_p is undefined", mask);
   run_until_phase(3, 20000);
+  value = read_reg(HEK_TAIL_GAIN, &mask, NULL);
+  CHECK(mask == 0xFFFFFFFFu && value == 0, "HEK_TAIL_GAIN 0x%08x mask 0x%08x in the next attempt",
+        value, mask);
   p0 = phase_start[2];
   run_to_slot(p0 + 1 + 97);
   CHECK(!hek_model_ec_defined(), "EC words defined before the first correlation pass");
   run_to_slot(p0 + 1 + 98);
   CHECK(hek_model_ec_defined(), "EC words still undefined after the first correlation pass");
+}
+
+/* echo tail: arithmetic against values worked out by hand from the specification */
+static void test_tail_arithmetic(void) {
+  static const int xs[7] = {1, 1, -1, 0, -1, -1, 0};
+  static const int32_t us[7] = {65536, 129536, 60964, 59536, -7395, -72757, -71051};
+  /* r and NORM of every POLE code as the specification's table gives them */
+  static const double poles[16] = {0.937500, 0.953125, 0.960938, 0.964844, 0.968750, 0.976563,
+                                    0.980469, 0.982422, 0.984375, 0.988281, 0.990234, 0.992188,
+                                    0.994141, 0.996094, 0.997070, 0.998047};
+  static const int norms[16] = {1984, 1500, 1255, 1132, 1008, 759, 634, 571,
+                                508,  382,  318,  255,  191,  128, 96,  64};
+  int32_t u = 0;
+  int32_t k;
+  int32_t w;
+  int i;
+  int bad = 0;
+
+  /* u on a short sequence at pole 5 (A 6, B 7), and at pole 0 (A 4, no B) */
+  for (i = 0; i < 7; i++) {
+    u = hek_m_tail_unit_next(u, xs[i], 5);
+    if (u != us[i]) bad++;
+  }
+  CHECK(bad == 0, "u at pole 5 ends at %d, expected -71051", u);
+  u = hek_m_tail_unit_next(0, 1, 0);
+  u = hek_m_tail_unit_next(u, 1, 0);
+  CHECK(u == 126976, "u at pole 0 after two +1: %d, expected 126976", u);
+
+  /* u saturates at both limits (pole 15 settles at 512 symbols, past Q8.16) */
+  u = 0;
+  for (i = 0; i < 20000; i++) u = hek_m_tail_unit_next(u, 1, 15);
+  CHECK(u == 8388607, "u held at +1 by pole 15: %d", u);
+  CHECK(hek_m_tail_unit_next(8388607, 1, 15) == 8388607, "u over its top does not stay there");
+  for (i = 0; i < 20000; i++) u = hek_m_tail_unit_next(u, -1, 15);
+  CHECK(u == -8388608, "u held at -1 by pole 15: %d", u);
+
+  /* v: rounding and saturation */
+  CHECK(hek_m_tail_v(65536) == 64 && hek_m_tail_v(1535) == 1 && hek_m_tail_v(1536) == 2,
+        "v rounding up: %d %d %d", hek_m_tail_v(65536), hek_m_tail_v(1535), hek_m_tail_v(1536));
+  CHECK(hek_m_tail_v(-513) == -1 && hek_m_tail_v(-512) == 0, "v rounding below 0: %d %d",
+        hek_m_tail_v(-513), hek_m_tail_v(-512));
+  CHECK(hek_m_tail_v(8388607) == 8191 && hek_m_tail_v(-8388608) == -8192, "v limits: %d %d",
+        hek_m_tail_v(8388607), hek_m_tail_v(-8388608));
+
+  /* the product sum: first pair, accumulation and both limits of sat32 */
+  CHECK(hek_m_tail_product_sum(999, -3, 65536, 1) == -192, "first product");
+  CHECK(hek_m_tail_product_sum(1000, -3, 65536, 0) == 808, "second product");
+  CHECK(hek_m_tail_product_sum(2147483547LL, 2047, 8388607, 0) == 2147483647LL, "sum over the top");
+  CHECK(hek_m_tail_product_sum(-2147483548LL, 2047, -8388608, 0) == -2147483648LL,
+        "sum under the bottom");
+
+  /* gain from given sums */
+  k = hek_m_tail_gain(123456789, 1000, 5);
+  CHECK(k == 182700, "gain P 123456789 C 1000 pole 5: %d, expected 182700", k);
+  k = hek_m_tail_gain(-5000000, -1000, 5);
+  CHECK(k == -11163, "gain P -5000000 C -1000 pole 5: %d, expected -11163", k);
+  k = hek_m_tail_gain(2147483647LL, 0, 5);
+  CHECK(k == 777121, "gain with K at its top: %d, expected 777121", k);
+  k = hek_m_tail_gain(2147483647LL, 2000000, 0);
+  CHECK(k == 8388607, "gain over the top of sat24: %d", k);
+  k = hek_m_tail_gain(-2147483648LL, -2000000, 0);
+  CHECK(k == -8388608, "gain under the bottom of sat24: %d", k);
+
+  /* the state: load, recursion, saturation */
+  CHECK(hek_m_tail_state_first(182700, 129536) == 362545, "t at the load: %d",
+        hek_m_tail_state_first(182700, 129536));
+  CHECK(hek_m_tail_state_first(-11163, 129536) == -22152, "t at the load, negative k: %d",
+        hek_m_tail_state_first(-11163, 129536));
+  CHECK(hek_m_tail_state_first(8388607, 8388607) == 134217727, "t load over the top");
+  CHECK(hek_m_tail_state_next(362545, 1, 182700, 5) == 536749 &&
+            hek_m_tail_state_next(362545, -1, 182700, 5) == 171349 &&
+            hek_m_tail_state_next(362545, 0, 182700, 5) == 354049,
+        "t recursion: %d %d %d", hek_m_tail_state_next(362545, 1, 182700, 5),
+        hek_m_tail_state_next(362545, -1, 182700, 5), hek_m_tail_state_next(362545, 0, 182700, 5));
+  CHECK(hek_m_tail_state_next(134217727, 1, 8388607, 15) == 134217727, "t recursion over the top");
+  CHECK(hek_m_tail_state_next(-134217728, -1, 8388607, 15) == -134217728,
+        "t recursion under the bottom");
+
+  /* LMS: sign-sign step of k and the matching shift of u into t */
+  hek_m_tail_lms_step(182700, 536749, -7395, 60964, 5, 14, &k, &w);
+  CHECK(k == 182696 && w == 536746, "LMS at step 14: k %d w %d", k, w);
+  hek_m_tail_lms_step(182700, 536749, -7395, 60964, 5, 0, &k, &w);
+  CHECK(k == 117164 && w == 475785, "LMS at step 0: k %d w %d", k, w);
+  hek_m_tail_lms_step(182700, 536749, -7395, 60964, 0, 3, &k, &w);
+  CHECK(k == 182700 && w == 536749, "LMS with a zero residual: k %d w %d", k, w);
+  hek_m_tail_lms_step(100, 1000, 5, -72757, 7, 4, &k, &w);
+  CHECK(k == 4196 && w == -3548, "LMS with a negative u: k %d w %d", k, w);
+  hek_m_tail_lms_step(8388606, 0, 1, 1, 1, 0, &k, &w);
+  CHECK(k == 8388607, "LMS k over the top: %d", k);
+  hek_m_tail_lms_step(-8388607, 0, 1, 1, -1, 0, &k, &w);
+  CHECK(k == -8388608, "LMS k under the bottom: %d", k);
+  hek_m_tail_lms_step(0, -134217718, 1, -8388608, 1, 0, &k, &w);
+  CHECK(w == -134217728, "LMS t under the bottom: %d", w);
+
+  /* the pole table against r and NORM of the specification */
+  bad = 0;
+  for (i = 0; i < 16; i++) {
+    double a = ldexp(1.0, -hek_tail_poles[i].a) + (hek_tail_poles[i].b ? ldexp(1.0, -hek_tail_poles[i].b) : 0.0);
+    double r = 1.0 - a;
+    if (fabs(r - poles[i]) > 1e-6 || hek_tail_poles[i].norm != norms[i] ||
+        fabs(16384.0 * (1.0 - r * r) - norms[i]) > 0.5) {
+      printf("pole %d: A %d B %d r %.6f NORM %d, table r %.6f NORM %d\n", i, hek_tail_poles[i].a,
+             hek_tail_poles[i].b, r, hek_tail_poles[i].norm, poles[i], norms[i]);
+      bad++;
+    }
+  }
+  CHECK(bad == 0, "%d pole table entries differ", bad);
+}
+
+/* our own unit state from the specification: warm at L + 96 from the PN of the seed */
+static int32_t tail_unit_ours[MAX_SLOTS];
+
+static int32_t our_decay(int32_t z, int a, int b) {
+  int64_t value = (int64_t)z - (int64_t)floor(ldexp((double)z, -a));
+  if (b != 0) value -= (int64_t)floor(ldexp((double)z, -b));
+  return (int32_t)value;
+}
+
+static int32_t our_sat(int64_t value, int bits) {
+  int64_t top = ((int64_t)1 << (bits - 1)) - 1;
+  if (value > top) return (int32_t)top;
+  if (value < -top - 1) return (int32_t)(-top - 1);
+  return (int32_t)value;
+}
+
+static void our_units(long long p0, unsigned seed, int a, int b, long long last) {
+  int period[32767];
+  unsigned state = seed;
+  int32_t u = 0;
+  long long n;
+  int m;
+  for (m = 0; m < 32767; m++) period[m] = pn_reference(&state);
+  for (m = 32767 - 512; m < 32767; m++) u = our_sat((int64_t)our_decay(u, a, b) + period[m] * 65536, 24);
+  tail_unit_ours[p0 + latency + 96] = u;
+  for (n = latency + 97; p0 + n <= last && p0 + n < MAX_SLOTS; n++) {
+    u = our_sat((int64_t)our_decay(u, a, b) + x_of(p0 + n - 97 - latency) * 65536, 24);
+    tail_unit_ours[p0 + n] = u;
+  }
+}
+
+static int32_t our_v(int32_t u) { return our_sat((int64_t)floor((u + 512) / 1024.0), 14); }
+
+/* The load with a one-pole tail beyond the span: every step from the raw samples
+   in our own code, then the estimate of the first filter pairs with the EC frozen */
+static void test_tail_load(void) {
+  const int a = 6;
+  const int b = 7;
+  const int norm = 759;
+  long long p0;
+  long long n;
+  long long first;
+  int64_t r_sum[TAPS];
+  int64_t s_sum[2] = {0, 0};
+  int64_t c[2];
+  int64_t products[2] = {0, 0};
+  int32_t k[2];
+  int32_t t[2];
+  int tap[TAPS];
+  int bad_taps = 0;
+  int bad_est = 0;
+  int p;
+  int j;
+  unsigned value;
+  unsigned mask;
+
+  start_over();
+  offset = 3.7;
+  noise = 2.0;
+  echo[0] = 310.0;
+  echo[1] = -150.5;
+  echo[2] = 80.25;
+  echo[3] = 41.75;
+  for (j = 4; j < TAPS; j++) echo[j] = 40.0 * exp(-0.02 * j) * (j % 2 ? -1.0 : 1.0);
+  tail_echo_pole = 0.976;
+  tail_echo[0] = 2.6;
+  tail_echo[1] = -2.1;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(HEK_CTRL, 0x00003102u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  first = p0 + latency + 32891;
+
+  /* u starts warm at L + 96 from the period's last 512 symbols */
+  our_units(p0, 0x7FFFu, a, b, p0 + latency + 96);
+  run_to_slot(p0 + latency + 96);
+  CHECK(hek_model_tail_unit() == tail_unit_ours[p0 + latency + 96], "warm u %d, ours %d",
+        hek_model_tail_unit(), tail_unit_ours[p0 + latency + 96]);
+  {
+    unsigned state = 0x0089u;
+    int period[32767];
+    int32_t u = 0;
+    int m;
+    for (m = 0; m < 32767; m++) period[m] = pn_reference(&state);
+    for (m = 32767 - 512; m < 32767; m++) u = our_sat((int64_t)our_decay(u, 9, 10) + period[m] * 65536, 24);
+    CHECK(hek_m_tail_unit_warm(0x0089u, 14) == u, "warm u for PN_SEED 0x0089 at pole 14: %d, ours %d",
+          hek_m_tail_unit_warm(0x0089u, 14), u);
+  }
+  run_to_slot(first + 300);
+
+  /* correlation, sums and load of the taps */
+  for (j = 0; j < TAPS; j++) r_sum[j] = 0;
+  for (n = latency + 97; n <= latency + 32863; n++) {
+    for (p = 0; p < 2; p++) {
+      int y = y_of[p0 + n][p];
+      for (j = 0; j < 96; j++) r_sum[2 * j + p] += (int64_t)y * x_of(p0 + n - 1 - latency - j);
+      s_sum[p] += y;
+    }
+  }
+  for (p = 0; p < 2; p++) {
+    int64_t t_sum = 0;
+    int64_t d;
+    int64_t q;
+    for (j = 0; j < 96; j++) t_sum += (int64_t)floor(r_sum[2 * j + p] / 256.0);
+    d = 32672 * s_sum[p] - 256 * t_sum;
+    q = (int64_t)floor(((double)d * 32865.0 + 536870912.0) / 1073741824.0);
+    c[p] = s_sum[p] - q;
+  }
+  for (j = 0; j < TAPS; j++) {
+    int64_t word = 2 * (r_sum[j] + c[j & 1]);
+    tap[j] = (int)floor(word / 256.0);
+    if (tap[j] != hek_model_tap(j)) bad_taps++;
+  }
+  CHECK(bad_taps == 0, "%d loaded taps differ from our load", bad_taps);
+
+  /* unit state, products and gain */
+  our_units(p0, 0x7FFFu, a, b, first + 300);
+  CHECK(hek_model_tail_unit() == tail_unit_ours[last_slot], "u at slot %lld: %d, ours %d",
+        last_slot - p0, hek_model_tail_unit(), tail_unit_ours[last_slot]);
+  for (n = latency + 97; n <= latency + 32863; n++) {
+    for (p = 0; p < 2; p++) products[p] += (int64_t)y_of[p0 + n][p] * our_v(tail_unit_ours[p0 + n]);
+  }
+  for (p = 0; p < 2; p++) {
+    int64_t big_k = (int64_t)floor((products[p] + 32768.0) / 65536.0);
+    int64_t gain;
+    if (big_k > 8191) big_k = 8191;
+    if (big_k < -8192) big_k = -8192;
+    gain = (int64_t)floor(big_k * norm / 8.0) + 4 * c[p] - 2 * (int64_t)floor(c[p] / 64.0) -
+           2 * (int64_t)floor(c[p] / 128.0);
+    k[p] = our_sat(gain, 24);
+    CHECK(hek_model_tail_gain(p) == k[p], "k_%d %d, ours %d (P %lld, C %lld)", p,
+          hek_model_tail_gain(p), k[p], (long long)products[p], (long long)c[p]);
+    CHECK(fabs(k[p] / 65536.0 - tail_echo[p]) < 0.01 * fabs(tail_echo[p]) + 0.02,
+          "k_%d is %.4f LSB for a tail of %.4f LSB at pole %.4f", p, k[p] / 65536.0, tail_echo[p],
+          tail_echo_pole);
+  }
+  printf("tail load: k %.4f %.4f LSB for a tail of %.2f %.2f LSB (pole %.3f, model pole 0.9766)\n",
+         k[0] / 65536.0, k[1] / 65536.0, tail_echo[0], tail_echo[1], tail_echo_pole);
+  value = read_reg(HEK_TAIL_GAIN, &mask, NULL);
+  CHECK(mask == 0xFFFFFFFFu &&
+            value == (((unsigned)(k[0] >> 8) & 0xFFFFu) | (((unsigned)(k[1] >> 8) & 0xFFFFu) << 16)),
+        "HEK_TAIL_GAIN 0x%08x mask 0x%08x", value, mask);
+
+  /* the state from pair L + 32870 and the estimate of the first filter pairs */
+  for (p = 0; p < 2; p++) t[p] = our_sat((int64_t)floor((double)k[p] * our_v(tail_unit_ours[p0 + latency + 32870]) / 64.0), 28);
+  for (n = latency + 32871; p0 + n <= first + 255; n++) {
+    for (p = 0; p < 2; p++) {
+      t[p] = our_sat((int64_t)our_decay(t[p], a, b) + (int64_t)x_of(p0 + n - 97 - latency) * k[p], 28);
+      if (p0 + n >= first) {
+        int64_t sum = 0;
+        for (j = 0; j < 96; j++) sum += (int64_t)tap[2 * j + p] * x_of(p0 + n - 1 - latency - j);
+        if (est_of[p0 + n][p] != sum + (int64_t)floor(t[p] / 256.0)) bad_est++;
+      }
+    }
+  }
+  CHECK(bad_est == 0, "%d estimates of the first 256 filter pairs differ from ours", bad_est);
+  CHECK(hek_model_tail_state(0) == t[0] || last_slot != first + 255, "t_0 %d, ours %d",
+        hek_model_tail_state(0), t[0]);
+}
+
+/* the tail's LMS in CONVERGE, slot by slot against our rule, with EC_FREEZE,
+   a TAIL_STEP change, 9 and 11-cycle slots and a cut slot; then TAIL_EN 0 and
+   the fields taken at QUIET entry */
+static void test_tail_lms(void) {
+  const int a = 6;
+  const int b = 7;
+  long long p0;
+  long long mc;
+  long long s;
+  int32_t k[2];
+  int32_t t[2];
+  int step = 14;
+  int frozen = 0;
+  int updates = 0;
+  int frozen_slots = 0;
+  int bad = 0;
+  int nine = 0;
+  int eleven = 0;
+  int p;
+  unsigned value;
+  unsigned mask;
+
+  start_over();
+  offset = -2.2;
+  noise = 2.0;
+  echo[0] = 250.0;
+  echo[1] = -120.0;
+  echo[7] = 30.0;
+  tail_echo_pole = 0.97;
+  tail_echo[0] = 1.5;
+  tail_echo[1] = 0.8;
+  run(50);
+  write_reg(HEK_QUIET, 0x40010010u);
+  write_reg(PEER_ADDR, 0x00204001u);
+  write_reg(HEK_CONVERGE, 0x00400AFFu);
+  write_reg(HEK_TAIL, 0x0000A105u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(2, 20000);
+  p0 = phase_start[2];
+  run_until_phase(9, 4000000);
+  far_on = 2;
+  far_amplitude = 200.0;
+  run_until_phase(5, 400000);
+  mc = phase_start[5];
+  our_units(p0, 0x7FFFu, a, b, mc);
+  step = 10;
+  for (p = 0; p < 2; p++) {
+    k[p] = hek_model_tail_gain(p);
+    t[p] = hek_model_tail_state(p);
+  }
+
+  /* each slot s from m_c: the update uses pair s - 1 and shows from slot s + 1 */
+  for (s = mc; s < mc + 3000; s++) {
+    int update;
+    long long offset_slot = s - mc;
+    if (offset_slot == 1000) {
+      write_reg(HEK_CTRL, 0x00003102u);
+      frozen = 1;
+    } else if (offset_slot == 1300) {
+      write_reg(HEK_CTRL, 0x00003100u);
+      frozen = 0;
+    } else if (offset_slot == 1800) {
+      write_reg(HEK_TAIL, 0x00006105u);
+      step = 6;
+    }
+    if (offset_slot >= 2000 && offset_slot % 7 == 3) {
+      next_pair_delta = offset_slot % 2 ? -1 : 1;
+      if (next_pair_delta < 0) nine++;
+      else eleven++;
+    }
+    tail_unit_ours[s + 1] =
+        our_sat((int64_t)our_decay(tail_unit_ours[s], a, b) + x_of(s + 1 - 97 - latency) * 65536, 24);
+    update = s > mc && (slot_phase[s - 1] == 5 || slot_phase[s - 1] == 6) && !frozen;
+    if (frozen) frozen_slots++;
+    for (p = 0; p < 2; p++) {
+      int sigma = 0;
+      int32_t w = t[p];
+      if (update) {
+        int r = res_of[s - 1][p];
+        int32_t up = tail_unit_ours[s - 1];
+        sigma = (r > 0) - (r < 0);
+        sigma *= (up > 0) - (up < 0);
+        k[p] = our_sat((int64_t)k[p] + sigma * (1 << (16 - step)), 24);
+        w = our_sat((int64_t)t[p] + sigma * (int64_t)floor(ldexp((double)tail_unit_ours[s], -step)), 28);
+        if (sigma != 0) updates++;
+      }
+      t[p] = our_sat((int64_t)our_decay(w, a, b) + (int64_t)x_of(s + 1 - 97 - latency) * k[p], 28);
+    }
+    run_to_slot(s + 1);
+    for (p = 0; p < 2; p++) {
+      if (hek_model_tail_gain(p) != k[p] || hek_model_tail_state(p) != t[p]) bad++;
+    }
+    if (bad > 0) {
+      printf("tail LMS: first difference at slot m_c + %lld: k %d %d (ours %d %d), t %d %d (ours %d %d)\n",
+             offset_slot + 1, hek_model_tail_gain(0), hek_model_tail_gain(1), k[0], k[1],
+             hek_model_tail_state(0), hek_model_tail_state(1), t[0], t[1]);
+      break;
+    }
+  }
+  CHECK(bad == 0, "the tail's LMS differs from ours");
+  CHECK(updates > 1000 && frozen_slots == 300 && nine > 0 && eleven > 0,
+        "%d updates, %d frozen slots, %d 9-cycle and %d 11-cycle slots", updates, frozen_slots,
+        nine, eleven);
+  printf("tail LMS: %d steps checked over 3000 slots, 300 frozen, %d 9-cycle and %d 11-cycle slots, k %.4f %.4f LSB\n",
+         updates, nine, eleven, k[0] / 65536.0, k[1] / 65536.0);
+  value = read_reg(HEK_TAIL_GAIN, &mask, NULL);
+  CHECK(mask == 0xFFFFFFFFu &&
+            value == (((unsigned)(k[0] >> 8) & 0xFFFFu) | (((unsigned)(k[1] >> 8) & 0xFFFFu) << 16)),
+        "HEK_TAIL_GAIN 0x%08x mask 0x%08x in CONVERGE", value, mask);
+
+  /* a cut slot updates nothing, and k keeps its value after the failure */
+  s = last_slot;
+  next_pair_delta = -2;
+  run_to_slot(s + 1);
+  run_to_slot(s + 2);
+  CHECK(hek_model_phase() == 7 && hek_model_tail_gain(0) == k[0] && hek_model_tail_gain(1) == k[1],
+        "after a cut CONVERGE slot: phase %d, k %d %d, before %d %d", hek_model_phase(),
+        hek_model_tail_gain(0), hek_model_tail_gain(1), k[0], k[1]);
+
+  /* TAIL_EN is taken at QUIET entry: written to 0 in PROBE, the tail still runs */
+  far_on = 0;
+  run_until_phase(2, 400000);
+  CHECK(hek_model_tail_gain(0) == 0 && hek_model_tail_gain(1) == 0, "k not cleared at slot 0");
+  write_reg(HEK_TAIL, 0x0000E005u);
+  run_until_phase(4, 4000000);
+  run_to_slot(phase_start[2] + latency + 32900);
+  CHECK(hek_model_tail_gain(0) != 0 && hek_model_tail_state(0) != 0,
+        "TAIL_EN written in PROBE changed the attempt: k %d t %d", hek_model_tail_gain(0),
+        hek_model_tail_state(0));
+
+  /* the next attempt takes TAIL_EN 0: k and t stay 0 into CONVERGE, on a line
+     without a tail, which would fail the residual check here */
+  tail_echo[0] = 0.0;
+  tail_echo[1] = 0.0;
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(9, 4000000);
+  far_on = 2;
+  run_until_phase(5, 400000);
+  run(5000);
+  CHECK(hek_model_phase() == 5 && hek_model_tail_gain(0) == 0 && hek_model_tail_gain(1) == 0 &&
+            hek_model_tail_state(0) == 0 && hek_model_tail_state(1) == 0,
+        "TAIL_EN 0: phase %d, k %d %d, t %d %d", hek_model_phase(), hek_model_tail_gain(0),
+        hek_model_tail_gain(1), hek_model_tail_state(0), hek_model_tail_state(1));
 }
 
 int main(void) {
@@ -1802,6 +2245,9 @@ int main(void) {
   test_data_hold(0);
   test_data_hold(1);
   test_cut_slot();
+  test_tail_arithmetic();
+  test_tail_load();
+  test_tail_lms();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }
