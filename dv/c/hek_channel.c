@@ -12,7 +12,6 @@
 #define TICKS_PER_HALF 160
 #define TICKS_PER_SYMBOL 320
 #define STEPS_PER_SYMBOL 64
-#define NUM_TAPS 192
 #define ADC_MIN (-2048)
 #define ADC_MAX 2047
 #define LAUNCH_RING 1024
@@ -520,7 +519,7 @@ long long hek_chan_instant(void) { return chan.last_instant; }
 int hek_chan_pi_steps(void) { return chan.pi_steps; }
 
 double hek_chan_echo_tap(int k, int latency) {
-  if (!chan.loaded || k < 0 || k >= NUM_TAPS) {
+  if (!chan.loaded || k < 0) {
     return 0.0;
   }
   long index = (long)STEPS_PER_SYMBOL * (latency - chan.conv_latency) + (long)k * (STEPS_PER_SYMBOL / 2);
@@ -531,3 +530,14 @@ double hek_chan_echo_tap(int k, int latency) {
 }
 
 int hek_chan_bad_symbols(void) { return chan.bad_symbols; }
+
+double hek_chan_far_peak(void) {
+  double peak = 0.0;
+  if (!chan.loaded) {
+    return 0.0;
+  }
+  for (long i = 0; i < chan.far_length; i++) {
+    peak = fmax(peak, fabs(chan.far[i]));
+  }
+  return chan.far_gain * peak;
+}

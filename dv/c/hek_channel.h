@@ -104,9 +104,14 @@ long long hek_chan_instant(void);
 /* net phase steps applied so far (later positive) */
 int hek_chan_pi_steps(void);
 
-/* true echo canceller tap k (0 to 191) at CONV_LATENCY latency, in LSB,
-   from the table with echo_gain_db applied */
+/* true echo canceller tap k at CONV_LATENCY latency, in LSB, from the table
+   with echo_gain_db applied. Taps 0 to 191 are the span, and k past 191
+   continues on the same T/2 grid into the echo beyond it (0 past the table). */
 double hek_chan_echo_tap(int k, int latency);
+
+/* largest magnitude of the far-end response with far_gain_db applied, 0 for
+   a line with no far end (c1000_open) */
+double hek_chan_far_peak(void);
 
 /* dac_strobe with the code 2'b10, counted since init */
 int hek_chan_bad_symbols(void);
