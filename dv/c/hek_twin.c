@@ -46,6 +46,15 @@ struct hek_twin {
   long long erle_samples;
   double snr_error;
   long long snr_count;
+
+  /* echo tail of the specification, u in symbols, k_p and t_p in LSB */
+  double tail_u;
+  double tail_u_previous;
+  double tail_sum[2];
+  double tail_k[2];
+  double tail_t[2];
+  double tail_w[2];
+  int tail_state_valid;
 };
 
 static struct hek_twin twin;
@@ -165,18 +174,75 @@ static void tail_load(const struct hek_twin *t, const struct hek_model *m) {
   tail.precharge = tail.early;
 }
 
+/* The echo tail of the specification without rounding: the pole is the exact
+   r of the POLE code, and the gain the least-squares one of the window. */
+static double echo_tail_pole(const struct hek_model *m) {
+  const struct hek_tail_pole *entry = &hek_tail_poles[m->tail_pole & 15];
+  return 1.0 - ldexp(1.0, -entry->a) - (entry->b ? ldexp(1.0, -entry->b) : 0.0);
+}
+
+static void echo_tail_slot(struct hek_twin *t, const struct hek_model *m) {
+  long long a = m->attempt;
+  int latency = m->latency;
+  double r = echo_tail_pole(m);
+  int p;
+  if (!m->attempt_active) return;
+  if (a == 0) {
+    t->tail_u = 0.0;
+    t->tail_u_previous = 0.0;
+    t->tail_state_valid = 0;
+    for (p = 0; p < 2; p++) t->tail_k[p] = t->tail_t[p] = t->tail_w[p] = 0.0;
+  }
+  if (a == latency + HEK_TAIL_WARM) {
+    int symbols[HEK_TAIL_WARM_SYMBOLS];
+    int i;
+    hek_m_tail_period_end(m->pn_attempt_seed, symbols);
+    t->tail_u_previous = t->tail_u;
+    t->tail_u = 0.0;
+    for (i = 0; i < HEK_TAIL_WARM_SYMBOLS; i++) t->tail_u = r * t->tail_u + symbols[i];
+  } else if (a > latency + HEK_TAIL_WARM) {
+    t->tail_u_previous = t->tail_u;
+    t->tail_u = r * t->tail_u + hek_m_x(m, m->slot - 97 - latency);
+  }
+  if (!m->tail_on) return;
+  for (p = 0; p < 2; p++) {
+    if (a == latency + HEK_TAIL_STATE_FIRST) {
+      t->tail_t[p] = t->tail_k[p] * t->tail_u;
+    } else if (a > latency + HEK_TAIL_STATE_FIRST && t->tail_state_valid) {
+      t->tail_t[p] = r * t->tail_w[p] + hek_m_x(m, m->slot - 97 - latency) * t->tail_k[p];
+    }
+    t->tail_w[p] = t->tail_t[p];
+  }
+  if (a == latency + HEK_TAIL_STATE_FIRST) t->tail_state_valid = 1;
+}
+
+/* the slot's update, on the twin's own residual of pair s - 1 */
+static void on_tail_lms(struct hek_model *m, void *user) {
+  struct hek_twin *t = user;
+  int step = (int)hek_field(m->tail, HEK_TAIL_STEP_MASK, HEK_TAIL_STEP_SHIFT);
+  int p;
+  for (p = 0; p < 2; p++) {
+    double error = t->lms_res[p];
+    int sigma = (error > 0.0) - (error < 0.0);
+    sigma *= (t->tail_u_previous > 0.0) - (t->tail_u_previous < 0.0);
+    t->tail_k[p] += sigma * ldexp(1.0, -step);
+    t->tail_w[p] = t->tail_t[p] + sigma * ldexp(t->tail_u, -step);
+  }
+}
+
 /* slot start: estimate, equalizer update for s - 3 */
 static void on_slot_start(struct hek_model *m, void *user) {
   struct hek_twin *t = user;
   long long s = m->slot;
   long long k = s - 3;
   int p;
+  echo_tail_slot(t, m);
   if (m->filter_slot) {
     for (p = 0; p < 2; p++) {
       double sum = 0.0;
       int j;
       for (j = 0; j < HEK_SPAN; j++) sum += t->word[2 * j + p] * hek_m_x(m, s - 1 - m->latency - j);
-      t->est[p] = sum + tail_step(m, p);
+      t->est[p] = sum + tail_step(m, p) + t->tail_t[p];
     }
     tail.precharge = 0;
   } else if (tail.precharge) {
@@ -259,6 +325,7 @@ static void on_sample(struct hek_model *m, void *user, int p, int y, int tag) {
       t->word[2 * j + p] = first ? product : t->word[2 * j + p] + product;
     }
     t->sum_y[p] = first ? y : t->sum_y[p] + y;
+    t->tail_sum[p] = first ? y * t->tail_u : t->tail_sum[p] + y * t->tail_u;
   }
 
   if (hek_m_eq_phase(tag)) {
@@ -370,6 +437,10 @@ static void on_load_pass(struct hek_model *m, void *user) {
   }
   for (k = 0; k < HEK_TAPS; k++) t->word[k] = (t->word[k] + c[k & 1]) / 32768.0;
   t->dc = (q[0] + q[1]) / 65536.0;
+  if (m->tail_on) {
+    double r = echo_tail_pole(m);
+    for (p = 0; p < 2; p++) t->tail_k[p] = (1.0 - r * r) * (t->tail_sum[p] + c[p] / (1.0 - r)) / 32768.0;
+  }
   tail_load(t, m);
 }
 
@@ -452,6 +523,8 @@ void hek_twin_tail_override(int p, double gain) {
 
 double hek_twin_tail_gain(int p) { return p >= 0 && p < 2 ? tail.gain[p] : 0.0; }
 
+double hek_twin_echo_tail_gain(int p) { return p >= 0 && p < 2 ? the_twin()->tail_k[p] : 0.0; }
+
 void hek_twin_reset(void) {
   struct hek_twin *t = &twin;
   struct hek_queue queue[HEK_S_COUNT];
@@ -467,6 +540,7 @@ void hek_twin_reset(void) {
   t->schedule.hooks.lms_cycle = on_lms_cycle;
   t->schedule.hooks.load_pass = on_load_pass;
   t->schedule.hooks.converge_start = on_converge_start;
+  t->schedule.hooks.tail_lms = on_tail_lms;
   hek_m_init(&t->schedule);
   t->eq_last = -1;
   t->ready = 1;

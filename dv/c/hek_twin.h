@@ -65,6 +65,10 @@ void hek_twin_tail_override(int p, double gain);
 void hek_twin_tail_early(int on);
 double hek_twin_tail_gain(int p);
 
+/* k_p of the echo tail of the specification (LSB), which the twin runs like the
+   block, without rounding, whenever the attempt's TAIL_EN is set */
+double hek_twin_echo_tail_gain(int p);
+
 /* accessors */
 int hek_twin_phase(void);
 long long hek_twin_slot(void);

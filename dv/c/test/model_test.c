@@ -2047,8 +2047,13 @@ static void test_tail_load(void) {
           "k_%d is %.4f LSB for a tail of %.4f LSB at pole %.4f", p, k[p] / 65536.0, tail_echo[p],
           tail_echo_pole);
   }
-  printf("tail load: k %.4f %.4f LSB for a tail of %.2f %.2f LSB (pole %.3f, model pole 0.9766)\n",
-         k[0] / 65536.0, k[1] / 65536.0, tail_echo[0], tail_echo[1], tail_echo_pole);
+  printf("tail load: k %.4f %.4f LSB (twin %.4f %.4f) for a tail of %.2f %.2f LSB (pole %.3f, model pole 0.9766)\n",
+         k[0] / 65536.0, k[1] / 65536.0, hek_twin_echo_tail_gain(0), hek_twin_echo_tail_gain(1),
+         tail_echo[0], tail_echo[1], tail_echo_pole);
+  for (p = 0; p < 2; p++) {
+    CHECK(fabs(hek_twin_echo_tail_gain(p) - k[p] / 65536.0) < 0.002 * fabs(tail_echo[p]) + 0.002,
+          "twin k_%d %.4f LSB, model %.4f LSB", p, hek_twin_echo_tail_gain(p), k[p] / 65536.0);
+  }
   value = read_reg(HEK_TAIL_GAIN, &mask, NULL);
   CHECK(mask == 0xFFFFFFFFu &&
             value == (((unsigned)(k[0] >> 8) & 0xFFFFu) | (((unsigned)(k[1] >> 8) & 0xFFFFu) << 16)),
@@ -2067,6 +2072,13 @@ static void test_tail_load(void) {
     }
   }
   CHECK(bad_est == 0, "%d estimates of the first 256 filter pairs differ from ours", bad_est);
+  hek_model_erle_start();
+  hek_twin_measure_start();
+  run_to_slot(first + 556);
+  printf("tail load: ERLE over 256 pairs with the EC frozen %.2f dB, twin %.2f dB\n",
+         hek_model_erle_db(), hek_twin_erle_db());
+  CHECK(hek_model_erle_db() >= 45.0 && hek_twin_erle_db() >= 45.0, "ERLE with the tail %.2f dB, twin %.2f dB",
+        hek_model_erle_db(), hek_twin_erle_db());
   CHECK(hek_model_tail_state(0) == t[0] || last_slot != first + 255, "t_0 %d, ours %d",
         hek_model_tail_state(0), t[0]);
 }
