@@ -289,6 +289,7 @@ struct hek_model {
   int32_t tail_k_next[2];
   int32_t tail_t[2];
   int32_t tail_w[2];
+  int32_t tail_w_next[2];
   int tail_state_valid;
   int tail_update_due;
   int tail_undefined;

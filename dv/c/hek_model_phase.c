@@ -360,12 +360,14 @@ void hek_m_slot_events(struct hek_model *m, int pcs_symbol) {
       }
       break;
     }
+    case 3:
+      hek_m_tail_lms(m);
+      break;
     case 8:
       if (m->held) {
         m->held = 0;
         hek_m_sample(m, 0, m->held_y);
       }
-      hek_m_tail_lms(m);
       hek_m_lms_cycle(m);
       break;
     case 9:

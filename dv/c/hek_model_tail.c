@@ -10,10 +10,11 @@ const struct hek_tail_pole hek_tail_poles[16] = {
 
 /* arithmetic */
 
+/* both shifts round, so that u's mean does not drift */
 int64_t hek_m_tail_decay(int64_t z, int pole) {
   const struct hek_tail_pole *entry = &hek_tail_poles[pole & 15];
-  int64_t value = z - hek_asr(z, entry->a);
-  if (entry->b != 0) value -= hek_asr(z, entry->b);
+  int64_t value = z - hek_asr(z + ((int64_t)1 << (entry->a - 1)), entry->a);
+  if (entry->b != 0) value -= hek_asr(z + ((int64_t)1 << (entry->b - 1)), entry->b);
   return value;
 }
 
@@ -67,11 +68,17 @@ int32_t hek_m_tail_state_next(int32_t w, int x, int32_t k, int pole) {
   return (int32_t)hek_sat(hek_m_tail_decay(w, pole) + (int64_t)x * k, 28);
 }
 
+/* A step of k_p that saturates leaves t_p without its correction. */
 void hek_m_tail_lms_step(int32_t k, int32_t t, int32_t u_previous, int32_t u, int32_t res, int step,
                          int32_t *k_next, int32_t *w) {
   int sigma = hek_sgn(res) * hek_sgn(u_previous);
-  *k_next = (int32_t)hek_sat((int64_t)k + sigma * ((int64_t)1 << (16 - step)), 24);
-  *w = (int32_t)hek_sat((int64_t)t + sigma * hek_asr(u, step), 28);
+  int64_t moved = (int64_t)k + sigma * ((int64_t)1 << (16 - step));
+  *k_next = (int32_t)hek_sat(moved, 24);
+  if (*k_next != moved) {
+    *w = t;
+  } else {
+    *w = (int32_t)hek_sat((int64_t)t + sigma * hek_asr(u, step), 28);
+  }
 }
 
 /* schedule */
@@ -135,8 +142,10 @@ void hek_m_tail_sample(struct hek_model *m, int p, int y) {
 void hek_m_tail_slot_end(struct hek_model *m) {
   int p;
   if (m->tail_update_due) {
-    m->tail_k[0] = m->tail_k_next[0];
-    m->tail_k[1] = m->tail_k_next[1];
+    for (p = 0; p < 2; p++) {
+      m->tail_k[p] = m->tail_k_next[p];
+      m->tail_w[p] = m->tail_w_next[p];
+    }
     m->tail_update_due = 0;
   }
   if (m->cut || !m->attempt_active || !m->tail_on) return;
@@ -144,7 +153,8 @@ void hek_m_tail_slot_end(struct hek_model *m) {
   for (p = 0; p < 2; p++) m->tail_k[p] = hek_m_tail_gain(m->tail_sum[p], m->corr_c[p], m->tail_pole);
 }
 
-/* slot cycle 8, which every slot that runs LMS reaches */
+/* Slot cycle 3, the first with both residuals of pair s - 1. The update lands
+   at the next slot start, and a cut slot, which has no update cycles, drops it. */
 void hek_m_tail_lms(struct hek_model *m) {
   int step;
   int p;
@@ -154,19 +164,17 @@ void hek_m_tail_lms(struct hek_model *m) {
   step = (int)hek_field(m->tail, HEK_TAIL_STEP_MASK, HEK_TAIL_STEP_SHIFT);
   for (p = 0; p < 2; p++) {
     hek_m_tail_lms_step(m->tail_k[p], m->tail_t[p], m->tail_u_previous, m->tail_u, m->lms_res[p], step,
-                        &m->tail_k_next[p], &m->tail_w[p]);
+                        &m->tail_k_next[p], &m->tail_w_next[p]);
   }
   m->tail_update_due = 1;
   if (m->hooks.tail_lms) m->hooks.tail_lms(m, m->hooks.user);
 }
 
-/* A cut slot from the first product to the gain slot leaves k_p undefined until
-   the next attempt's slot 0. */
+/* k_p is 0 until the load, so only a cut gain slot leaves it undefined, until
+   the next attempt's slot 0 */
 void hek_m_tail_cut(struct hek_model *m) {
-  long long a = m->attempt;
-  int latency = m->latency;
-  if (m->attempt_active && m->tail_on && a >= latency + HEK_CORR_FIRST + 1 &&
-      a <= latency + HEK_TAIL_GAIN_SLOT) {
+  m->tail_update_due = 0;
+  if (m->attempt_active && m->tail_on && m->attempt == m->latency + HEK_TAIL_GAIN_SLOT) {
     m->tail_undefined = 1;
   }
 }
