@@ -379,8 +379,8 @@ static void test_reset_values(void) {
       {0x14, 0},           {0x18, 0x000000FFu}, {0x1C, 8},           {0x20, 0x40080010u},
       {0x24, 0x007A0040u}, {0x28, 16},          {0x2C, 0x00400A30u}, {0x30, 0x40001000u},
       {0x34, 0x4004ACE1u}, {0x38, 0x000DCCABu}, {0x3C, 0x0006C4A2u}, {0x40, 0x0006C4A2u},
-      {0x44, 0x00000D03u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x58, 0x7FFFu},
-      {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204224u}, {0x70, 0x0000E105u},
+      {0x44, 0x00000D03u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x58, 0x0089u},
+      {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204224u}, {0x70, 0x0000F105u},
       {0x74, 0},
   };
   size_t i;
@@ -438,7 +438,7 @@ static void test_startup(int conv_latency) {
   long long p0;
   long long sum = 0;
   long long m;
-  unsigned state = 0x7FFF;
+  unsigned state = HEK_PN_SEED_RESET;
   int k;
   int bad = 0;
   double worst = 0.0;
@@ -1694,6 +1694,9 @@ static void test_data_hold(int role) {
   write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
   write_reg(HEK_AGC, 0x012C0013u);
   write_reg(PEER_ADDR, 0x00204001u);
+  /* With PN_SEED 0x7FFF this master's mse is below DATA_THR long before its
+     hold ends, which the check of the hold term needs. With 0x0089 it is not. */
+  write_reg(HEK_PN_SEED, 0x7FFFu);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   if (role == 1) stand_in_probe();
   run_until_phase(4, 4000000);
@@ -1790,7 +1793,8 @@ static void test_cut_slot(void) {
         "cut correlation pass: defined %d, %lld failed attempts, cause %d", hek_model_ec_defined(),
         events[2], hek_model_cause());
   value = read_reg(HEK_TAIL_GAIN, &mask, NULL);
-  CHECK(mask == 0, "HEK_TAIL_GAIN mask 0x%08x after a cut correlation pass, k_p is undefined", mask);
+  CHECK(mask == 0xFFFFFFFFu && value == 0,
+        "HEK_TAIL_GAIN 0x%08x mask 0x%08x after a cut correlation pass, k_p stays 0", value, mask);
   run_until_phase(3, 20000);
   value = read_reg(HEK_TAIL_GAIN, &mask, NULL);
   CHECK(mask == 0xFFFFFFFFu && value == 0, "HEK_TAIL_GAIN 0x%08x mask 0x%08x in the next attempt",
@@ -1805,7 +1809,7 @@ static void test_cut_slot(void) {
 /* echo tail: arithmetic against values worked out by hand from the specification */
 static void test_tail_arithmetic(void) {
   static const int xs[7] = {1, 1, -1, 0, -1, -1, 0};
-  static const int32_t us[7] = {65536, 129536, 60964, 59536, -7395, -72757, -71051};
+  static const int32_t us[7] = {65536, 129536, 60964, 59535, -7396, -72758, -71053};
   /* r and NORM of every POLE code as the specification's table gives them */
   static const double poles[16] = {0.937500, 0.953125, 0.960938, 0.964844, 0.968750, 0.976563,
                                     0.980469, 0.982422, 0.984375, 0.988281, 0.990234, 0.992188,
@@ -1823,7 +1827,7 @@ static void test_tail_arithmetic(void) {
     u = hek_m_tail_unit_next(u, xs[i], 5);
     if (u != us[i]) bad++;
   }
-  CHECK(bad == 0, "u at pole 5 ends at %d, expected -71051", u);
+  CHECK(bad == 0, "u at pole 5 ends at %d, expected -71053", u);
   u = hek_m_tail_unit_next(0, 1, 0);
   u = hek_m_tail_unit_next(u, 1, 0);
   CHECK(u == 126976, "u at pole 0 after two +1: %d, expected 126976", u);
@@ -1869,9 +1873,9 @@ static void test_tail_arithmetic(void) {
   CHECK(hek_m_tail_state_first(-11163, 129536) == -22152, "t at the load, negative k: %d",
         hek_m_tail_state_first(-11163, 129536));
   CHECK(hek_m_tail_state_first(8388607, 8388607) == 134217727, "t load over the top");
-  CHECK(hek_m_tail_state_next(362545, 1, 182700, 5) == 536749 &&
-            hek_m_tail_state_next(362545, -1, 182700, 5) == 171349 &&
-            hek_m_tail_state_next(362545, 0, 182700, 5) == 354049,
+  CHECK(hek_m_tail_state_next(362545, 1, 182700, 5) == 536748 &&
+            hek_m_tail_state_next(362545, -1, 182700, 5) == 171348 &&
+            hek_m_tail_state_next(362545, 0, 182700, 5) == 354048,
         "t recursion: %d %d %d", hek_m_tail_state_next(362545, 1, 182700, 5),
         hek_m_tail_state_next(362545, -1, 182700, 5), hek_m_tail_state_next(362545, 0, 182700, 5));
   CHECK(hek_m_tail_state_next(134217727, 1, 8388607, 15) == 134217727, "t recursion over the top");
@@ -1887,12 +1891,17 @@ static void test_tail_arithmetic(void) {
   CHECK(k == 182700 && w == 536749, "LMS with a zero residual: k %d w %d", k, w);
   hek_m_tail_lms_step(100, 1000, 5, -72757, 7, 4, &k, &w);
   CHECK(k == 4196 && w == -3548, "LMS with a negative u: k %d w %d", k, w);
-  hek_m_tail_lms_step(8388606, 0, 1, 1, 1, 0, &k, &w);
-  CHECK(k == 8388607, "LMS k over the top: %d", k);
-  hek_m_tail_lms_step(-8388607, 0, 1, 1, -1, 0, &k, &w);
-  CHECK(k == -8388608, "LMS k under the bottom: %d", k);
+  /* a step of k that saturates leaves t without its correction */
+  hek_m_tail_lms_step(8388606, 1000, 1, 70000, 1, 0, &k, &w);
+  CHECK(k == 8388607 && w == 1000, "LMS k over the top: k %d w %d", k, w);
+  hek_m_tail_lms_step(8388607, 1000, 1, 70000, 1, 15, &k, &w);
+  CHECK(k == 8388607 && w == 1000, "LMS k at the top pushed further: k %d w %d", k, w);
+  hek_m_tail_lms_step(8388600, 1000, 1, 70000, 1, 15, &k, &w);
+  CHECK(k == 8388602 && w == 1002, "LMS k below the top: k %d w %d", k, w);
+  hek_m_tail_lms_step(-8388608, 1000, 1, 70000, -1, 15, &k, &w);
+  CHECK(k == -8388608 && w == 1000, "LMS k at the bottom pushed further: k %d w %d", k, w);
   hek_m_tail_lms_step(0, -134217718, 1, -8388608, 1, 0, &k, &w);
-  CHECK(w == -134217728, "LMS t under the bottom: %d", w);
+  CHECK(k == 65536 && w == -134217728, "LMS t under the bottom: k %d w %d", k, w);
 
   /* the pole table against r and NORM of the specification */
   bad = 0;
@@ -1912,9 +1921,10 @@ static void test_tail_arithmetic(void) {
 /* our own unit state from the specification: warm at L + 96 from the PN of the seed */
 static int32_t tail_unit_ours[MAX_SLOTS];
 
+/* z - round(z / 2^a) - round(z / 2^b), halves rounded up */
 static int32_t our_decay(int32_t z, int a, int b) {
-  int64_t value = (int64_t)z - (int64_t)floor(ldexp((double)z, -a));
-  if (b != 0) value -= (int64_t)floor(ldexp((double)z, -b));
+  int64_t value = (int64_t)z - (int64_t)floor(ldexp((double)z, -a) + 0.5);
+  if (b != 0) value -= (int64_t)floor(ldexp((double)z, -b) + 0.5);
   return (int32_t)value;
 }
 
@@ -1985,7 +1995,7 @@ static void test_tail_load(void) {
   first = p0 + latency + 32891;
 
   /* u starts warm at L + 96 from the period's last 512 symbols */
-  our_units(p0, 0x7FFFu, a, b, p0 + latency + 96);
+  our_units(p0, HEK_PN_SEED_RESET, a, b, p0 + latency + 96);
   run_to_slot(p0 + latency + 96);
   CHECK(hek_model_tail_unit() == tail_unit_ours[p0 + latency + 96], "warm u %d, ours %d",
         hek_model_tail_unit(), tail_unit_ours[p0 + latency + 96]);
@@ -1998,6 +2008,14 @@ static void test_tail_load(void) {
     for (m = 32767 - 512; m < 32767; m++) u = our_sat((int64_t)our_decay(u, 9, 10) + period[m] * 65536, 24);
     CHECK(hek_m_tail_unit_warm(0x0089u, 14) == u, "warm u for PN_SEED 0x0089 at pole 14: %d, ours %d",
           hek_m_tail_unit_warm(0x0089u, 14), u);
+    /* a PN_SEED of 0 sends the sequence of state 0x4000 */
+    state = 0x4000u;
+    u = 0;
+    for (m = 0; m < 32767; m++) period[m] = pn_reference(&state);
+    for (m = 32767 - 512; m < 32767; m++) u = our_sat((int64_t)our_decay(u, 6, 7) + period[m] * 65536, 24);
+    CHECK(hek_m_tail_unit_warm(0, 5) == u && hek_m_tail_unit_warm(0x4000u, 5) == u,
+          "warm u for PN_SEED 0 %d and 0x4000 %d, ours from 0x4000 %d", hek_m_tail_unit_warm(0, 5),
+          hek_m_tail_unit_warm(0x4000u, 5), u);
   }
   run_to_slot(first + 300);
 
@@ -2027,7 +2045,7 @@ static void test_tail_load(void) {
   CHECK(bad_taps == 0, "%d loaded taps differ from our load", bad_taps);
 
   /* unit state, products and gain */
-  our_units(p0, 0x7FFFu, a, b, first + 300);
+  our_units(p0, HEK_PN_SEED_RESET, a, b, first + 300);
   CHECK(hek_model_tail_unit() == tail_unit_ours[last_slot], "u at slot %lld: %d, ours %d",
         last_slot - p0, hek_model_tail_unit(), tail_unit_ours[last_slot]);
   for (n = latency + 97; n <= latency + 32863; n++) {
@@ -2127,7 +2145,7 @@ static void test_tail_lms(void) {
   far_amplitude = 200.0;
   run_until_phase(5, 400000);
   mc = phase_start[5];
-  our_units(p0, 0x7FFFu, a, b, mc);
+  our_units(p0, HEK_PN_SEED_RESET, a, b, mc);
   step = 10;
   for (p = 0; p < 2; p++) {
     k[p] = hek_model_tail_gain(p);
