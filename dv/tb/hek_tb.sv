@@ -127,6 +127,7 @@ module hek_tb;
   `include "hek_tb_scoreboard.svh"
   `include "hek_tb_tests.svh"
   `include "hek_tb_corner.svh"
+  `include "hek_tb_tail.svh"
 
   initial begin : main
     string ppm_text;
@@ -154,6 +155,10 @@ module hek_tb;
     if (!$value$plusargs("TAP_DUMP=%d", tap_dump)) tap_dump = 1'b0;
     if (!$value$plusargs("TRACE_FIRST=%d", trace_first)) trace_first = -1;
     if (!$value$plusargs("TRACE_LAST=%d", trace_last)) trace_last = -1;
+    // debugging aid: run against a block that predates the echo tail, with the
+    // model's tail off and the tail registers left alone; never in the suite
+    if (!$value$plusargs("NO_TAIL_BLOCK=%d", no_tail_block)) no_tail_block = 1'b0;
+    if (no_tail_block) $display("NOTE the block has no echo tail: the model's tail is off");
     // debugging aid: look past an assertion inside the block; never in the suite
     if ($test$plusargs("RTL_ASSERT_OFF")) begin
       $display("NOTE the block's own assertions are off");
@@ -164,12 +169,7 @@ module hek_tb;
 
     regs_init();
     scoreboard_init();
-    if (hek_chan_init(table_path, seed) != 0) begin
-      tb_error($sformatf("channel could not load %s", table_path));
-      finish_test("no channel");
-    end
-    hek_chan_config("ppm", ppm);
-    hek_chan_config("far_start", -1.0);
+    channel_restart();
 
     run_test();
     finish_test();

@@ -130,6 +130,26 @@ task automatic ctrl_write(bit role, bit ec_freeze, int latency, bit timing_freez
   tb_slave = role;
 endtask
 
+// The same write timed to complete in slot cycle 3. An EC_FREEZE write that
+// completes in slot cycle 7 or 8 takes effect one update late in the block (a
+// listed known issue), so tests that change EC_FREEZE while the EC adapts use this.
+task automatic ctrl_write_early(bit role, bit ec_freeze, int latency, bit timing_freeze = 1'b0);
+  logic [31:0] value;
+  int saved_gap;
+  apb_read(addr_ctrl, value);
+  value[CtrlRole] = role;
+  value[CtrlEcFreeze] = ec_freeze;
+  value[CtrlTimingFreeze] = timing_freeze;
+  value[CtrlLatencyShift+:3] = 3'(latency);
+  // a transfer started at this falling edge with no gap completes three cycles later
+  do @(negedge clk); while (slot_cycle != 0 || apb_busy);
+  saved_gap = apb_max_gap;
+  apb_max_gap = 0;
+  apb_write(addr_ctrl, value);
+  apb_max_gap = saved_gap;
+  tb_slave = role;
+endtask
+
 // Poll HEK_STATUS every poll cycles until the phase is reached; every phase
 // seen on the way is returned in order
 task automatic poll_phase(input hek_phase_e target, input longint max_cycles, input int poll,

@@ -109,8 +109,22 @@ task automatic slicer_snr(output real snr);
   snr = db10((2.0 / 3.0) * 8192.0 * 8192.0 * real'(snr_count) / snr_error_sum);
 endtask
 
+// A line with no far end (c1000_open) gets a broadband interferer at the echo's
+// power in its place, which fails the residual check just as well.
+task automatic mid_probe_wake(bit silent);
+  if (silent) hek_chan_config("noise_db", 0.0);
+  else far_start_now();
+endtask
+
+task automatic mid_probe_quiet(bit silent);
+  if (silent) hek_chan_config("noise_db", -60.0);
+  else far_stop_now();
+endtask
+
 // 1. the far end wakes mid-probe, and the retry passes on a silent line
 task automatic test_far_mid_probe();
+  bit silent;
+  int gain[2];
   bit reached;
   bit passed;
   longint start_slot;
@@ -118,6 +132,7 @@ task automatic test_far_mid_probe();
   longint expected_slot;
   logic [31:0] value;
   corner_begin(2 * StartupCycles, 1'b0);
+  silent = hek_chan_far_peak() == 0.0;
   far_follows_link = 1'b0;
   train_start(3);
   wait_phase(PhProbe, 20_000, reached);
@@ -125,7 +140,7 @@ task automatic test_far_mid_probe();
   if (!reached) return;
   repeat (rng_range(100, 700)) @(posedge clk);
   tb_check(dut.phase == PhProbe, "PROBE ended before the far end started");
-  far_start_now();
+  mid_probe_wake(silent);
   start_slot = attempt_slot;
   wait_phase(PhBackoff, 500_000, reached);
   tb_check(reached, "the far end waking mid-probe did not fail the attempt");
@@ -141,11 +156,11 @@ task automatic test_far_mid_probe();
       longint'(EnergyBlockPairs) + 1;
   tb_check(fail_slot == expected_slot, $sformatf(
            "RESIDUAL failure at slot %0d, expected %0d", fail_slot, expected_slot));
-  $display("far_mid_probe: far end on at probe slot %0d, RESIDUAL failure at slot %0d", start_slot,
-           fail_slot);
+  $display("far_mid_probe %s: %s on at probe slot %0d, RESIDUAL failure at slot %0d", cable_name,
+           silent ? "interferer" : "far end", start_slot, fail_slot);
 
   // silent line from here on
-  far_stop_now();
+  mid_probe_quiet(silent);
   far_follows_link = 1'b1;
   clear_irqs();
   expect_after_check(1'b0, StartupCycles, passed);
@@ -153,6 +168,9 @@ task automatic test_far_mid_probe();
   expect_irq("retry", IrqAttemptFailed, 1'b0);
   $display("far_mid_probe: retry reached phase %0d at probe slot %0d, %0d retries left",
            phase_after_check(1'b0), attempt_slot, 2);
+  // the retry's gain comes from its own period alone
+  read_tail_gain(gain);
+  tail_truth_report(CornerLatency, gain);
   require_streams("far_mid_probe", '{SPhase, SDac, SResid});
 endtask
 

@@ -27,6 +27,7 @@ package hek_tb_pkg;
     input int k,
     input int latency
   );
+  import "DPI-C" function real hek_chan_far_peak();
 
   // reference model
   import "DPI-C" function void hek_model_select(input int which);
@@ -65,6 +66,7 @@ package hek_tb_pkg;
   import "DPI-C" function void hek_model_truth(input real echo);
   import "DPI-C" function void hek_model_erle_start();
   import "DPI-C" function real hek_model_erle_db();
+  import "DPI-C" function int hek_model_tail_gain(input int p);
 
   // double-precision twin
   import "DPI-C" function void hek_twin_reset();
@@ -81,6 +83,7 @@ package hek_tb_pkg;
   import "DPI-C" function void hek_twin_measure_start();
   import "DPI-C" function real hek_twin_erle_db();
   import "DPI-C" function real hek_twin_snr_db();
+  import "DPI-C" function real hek_twin_echo_tail_gain(input int p);
 
   // register offsets and stream codes, looked up in the C headers
   import "DPI-C" function int hek_dpi_const(input string name);
@@ -146,6 +149,15 @@ package hek_tb_pkg;
   localparam int CtrlFfeMainShift = 12;
   localparam int CoefBankShift = 8;
   localparam int CoefValid = 31;
+
+  // fields of HEK_TAIL and their reset values, and the poles of the POLE codes
+  localparam int TailPoleShift = 0;
+  localparam int TailEnBit = 8;
+  localparam int TailStepShift = 12;
+  localparam int TailPoleReset = 5;
+  localparam int TailStepReset = 15;
+  localparam int TailPoleA[16] = '{4, 5, 5, 5, 5, 6, 6, 6, 6, 7, 7, 7, 8, 8, 9, 9};
+  localparam int TailPoleB[16] = '{0, 6, 7, 8, 0, 7, 8, 9, 0, 8, 9, 0, 9, 0, 10, 0};
 
   // deterministic generator of the testbench (xorshift64*)
   longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;

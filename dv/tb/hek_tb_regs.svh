@@ -18,6 +18,7 @@ typedef struct {
 } tb_reg_t;
 
 tb_reg_t regs[$];
+bit no_tail_block;
 
 int addr_id;
 int addr_ctrl;
@@ -46,6 +47,8 @@ int addr_coef_sel;
 int addr_coef_data;
 int addr_dc_cfg;
 int addr_peer;
+int addr_tail;
+int addr_tail_gain;
 
 function automatic int add_reg(string name, tb_access_e access, logic [31:0] reset_value,
                                logic [31:0] reset_known, logic [31:0] read_mask,
@@ -103,12 +106,19 @@ function automatic void regs_init();
   addr_agc_dc = add_reg("HEK_AGC_DC", AccRo, 32'h0, 32'hFFFF_FFC0, 32'hFFFF_F03F, '0);
   // mse has no reset value, it is set at the first CONVERGE slot
   addr_mse = add_reg("HEK_MSE", AccRo, 32'h0, 32'hFFF0_0000, 32'h000F_FFFF, '0);
-  addr_pn_seed = add_reg("HEK_PN_SEED", AccRw, 32'h7FFF, '1, 32'h7FFF, 32'h7FFF);
+  addr_pn_seed = add_reg("HEK_PN_SEED", AccRw, 32'h0089, '1, 32'h7FFF, 32'h7FFF);
   addr_coef_sel = add_reg("HEK_COEF_SEL", AccRw, 32'h0, '1, 32'h03FF, 32'h03FF);
   // nothing is captured at reset, so VALID is clear and DATA is open
   addr_coef_data = add_reg("HEK_COEF_DATA", AccRo, 32'h0, 32'hFFF0_0000, 32'h800F_FFFF, '0);
   addr_dc_cfg = add_reg("HEK_DC_CFG", AccRw, 32'hE, '1, 32'hF, 32'hF);
   addr_peer = add_reg("HEK_PEER", AccRw, 32'h0020_4224, '1, 32'h00FF_F3FF, 32'h00FF_F3FF);
+  if (no_tail_block) begin
+    addr_tail = hek_dpi_const("HEK_TAIL");
+    addr_tail_gain = hek_dpi_const("HEK_TAIL_GAIN");
+  end else begin
+    addr_tail = add_reg("HEK_TAIL", AccRw, 32'h0000_F105, '1, 32'h0000_F10F, 32'h0000_F10F);
+    addr_tail_gain = add_reg("HEK_TAIL_GAIN", AccRo, 32'h0, '1, '1, '0);
+  end
 endfunction
 
 function automatic int reg_index(int addr);

@@ -29,6 +29,8 @@ typedef struct {
   longint samples;
   real model_db;
   real twin_db;
+  longint unsigned line_hash;
+  longint line_samples;
 } tb_erle_t;
 
 localparam int StreamLagCycles = 4000;
@@ -76,6 +78,8 @@ int apb_access_cycles;
 bit apb_trace;
 int orphan_accesses;
 int read_checks;
+// reads of HEK_TAIL_GAIN that the model predicted in every bit, by the model's phase
+int tail_gain_exact[16];
 longint last_write_cycle;
 bit irq_previous;
 longint irq_rise_cycle;
@@ -131,9 +135,17 @@ longint snr_count;
 // ERLE windows
 tb_erle_t erle[2];
 
-// index of the far-end symbol launched about now; the far end counts from time 0
+// A test may open the channel again with the same seed (channel_replay) and
+// run a second pass on exactly the same line: the channel's time then starts
+// again at cycle chan_epoch, and adc_hash covers every ADC sample since.
+longint chan_epoch;
+bit replay_request;
+longint unsigned adc_hash;
+longint adc_hash_samples;
+
+// index of the far-end symbol launched about now; the far end counts from the channel's time 0
 function automatic longint far_symbol_now();
-  return longint'(real'(cycle / 10) * (1.0 + 1.0e-6 * ppm));
+  return longint'(real'((cycle - chan_epoch) / 10) * (1.0 + 1.0e-6 * ppm));
 endfunction
 
 // load pulse
@@ -353,7 +365,11 @@ function automatic void erle_feed(int window, tb_sample_t sample, longint resid)
   erle[window].echo_energy += sample.echo * sample.echo;
   erle[window].error_energy += error * error;
   erle[window].samples++;
-  if (sample.pair == erle[window].last && sample.phase == 1) erle[window].done = 1'b1;
+  if (sample.pair == erle[window].last && sample.phase == 1) begin
+    erle[window].done = 1'b1;
+    erle[window].line_hash = adc_hash;
+    erle[window].line_samples = adc_hash_samples;
+  end
 endfunction
 
 function automatic real erle_db(int window);
@@ -509,6 +525,9 @@ function automatic void check_apb();
                  exp_data,
                  exp_mask
                  ));
+        if (addr == addr_tail_gain && exp_mask == 32'hFFFF_FFFF && prdata == exp_data) begin
+          tail_gain_exact[hek_model_phase()]++;
+        end
         index = reg_index(addr);
         if (index >= 0) begin
           tb_check((prdata & ~regs[index].read_mask) == 0, $sformatf(
@@ -620,6 +639,10 @@ function automatic void step_channel();
     end
     chan_instants++;
   end
+  if (chan_strobe != 0) begin
+    adc_hash = (adc_hash ^ longint'(unsigned'(chan_data & 32'hFFF))) * 64'h0000_0100_0000_01B3;
+    adc_hash_samples++;
+  end
   strobe_out = chan_strobe;
   data_out = chan_data;
   truth = chan_strobe != 0;
@@ -676,7 +699,7 @@ function automatic void step_pcs();
     if (pcs_tx_symbol == 2'b10) bad_codes_taken++;
   end
   request_previous = pcs_tx_req && rst_n;
-  if (pcs_tx_req || cycle == 0) begin
+  if (pcs_tx_req || cycle == chan_epoch) begin
     if (rng_range(0, 999) < pcs_bad_permille) begin
       pcs_tx_symbol <= 2'b10;
     end else begin
@@ -708,13 +731,38 @@ function automatic void trace_cycle();
            $signed(adc_data), text);
 endfunction
 
+// the channel of a replay starts in this cycle, from the state hek_chan_init gives
+function automatic void channel_restart();
+  if (hek_chan_init(table_path, seed) != 0) begin
+    tb_error($sformatf("channel could not load %s", table_path));
+    finish_test("no channel");
+  end
+  hek_chan_config("ppm", ppm);
+  hek_chan_config("far_start", -1.0);
+  chan_epoch = cycle;
+  chan_instants = 0;
+  far_phase_now = 0.0;
+  adc_hash = 0;
+  adc_hash_samples = 0;
+endfunction
+
 function automatic void monitor_cycle();
   trace_cycle();
+  if (replay_request) begin
+    channel_restart();
+    replay_request = 1'b0;
+  end
   if (!rst_n) begin
     if (model_running || cycle == 0) begin
       hek_model_reset();
       hek_twin_reset();
       flush_streams();
+      if (no_tail_block) begin
+        hek_model_apb_write(addr_tail, 32'h0000_F005);
+        hek_twin_apb_write(addr_tail, 32'h0000_F005);
+        hek_model_apb_write(addr_pn_seed, 32'h0000_7FFF);
+        hek_twin_apb_write(addr_pn_seed, 32'h0000_7FFF);
+      end
     end
     model_running = 1'b0;
     if (cycle > 0) check_ports_in_reset();

@@ -26,12 +26,12 @@ hek_phase_e manager_phase;
 
 function automatic void far_start_now();
   hek_chan_config("far_stop", -1.0);
-  hek_chan_config("far_start", real'(cycle / 10 + 1));
+  hek_chan_config("far_start", real'((cycle - chan_epoch) / 10 + 1));
   far_running = 1'b1;
 endfunction
 
 function automatic void far_stop_now();
-  hek_chan_config("far_stop", real'(cycle / 10 + 1));
+  hek_chan_config("far_stop", real'((cycle - chan_epoch) / 10 + 1));
   far_running = 1'b0;
 endfunction
 
@@ -692,19 +692,60 @@ task automatic check_tdr(input int latency, input bit required);
       $sformatf("TDR lag %0d, the channel's reflection peaks at lag %0d", lag, true_lag));
 endtask
 
-task automatic test_probe_init();
+// Figures of one probe_init pass. A line with no echo (c_noecho) has no ERLE,
+// so its figures are the residual error power below 1 LSB^2 instead, which
+// is also better when higher.
+typedef struct {
+  bit initial_done;
+  bit lms_done;
+  real initial_db;
+  real initial_model_db;
+  real initial_twin_db;
+  real lms_db;
+  real lms_model_db;
+  real lms_twin_db;
+  longint unsigned initial_hash;
+  longint unsigned lms_hash;
+  longint loaded_count;
+  logic [31:0] tdr;
+  int gain[2];
+} tb_probe_pass_t;
+
+function automatic real window_figure(int window);
+  if (erle[window].echo_energy > 0.0) return erle_db(window);
+  return -db10(erle[window].error_energy / real'(erle[window].samples));
+endfunction
+
+// A line with no far end (c1000_open) has nothing to end HOLD, so noise at
+// the echo's power stands in for two loud blocks from HOLD entry. HOLD adapts
+// nothing, and the line is silent again before CONVERGE begins.
+task automatic hold_noise_burst(output bit reached);
+  longint hold_slot;
+  wait_phase(PhHold, 400_000, reached);
+  tb_check(reached, "HOLD not reached");
+  if (!reached) return;
+  hold_slot = attempt_slot;
+  hek_chan_config("noise_db", 0.0);
+  while (attempt_slot < hold_slot + 2 * EnergyBlockPairs && cycle < cycle_budget) @(posedge clk);
+  hek_chan_config("noise_db", -60.0);
+endtask
+
+task automatic probe_pass(input bit tail_on, input bit to_lms, output tb_probe_pass_t result);
   bit reached;
+  bit silent;
   longint first;
   longint converge_slot;
-  longint loaded_count;
-  real initial_db;
-  real lms_db;
   int latency;
+  string tail_text;
   latency = 1;
-  begin_test(StartupCycles + 700_000);
+  result = '{default: 0};
+  silent = hek_chan_far_peak() == 0.0;
+  tail_text = tail_on ? "with the tail" : "without the tail";
   far_follows_link = 1'b1;
+  loaded_pulses = 0;
   // CONVERGE may not time out before the LMS window ends
   apb_write(addr_converge, 32'h0040_0AFF);
+  tail_write(tail_on, TailPoleReset, TailStepReset);
   train_start();
   startup_to(PhCorrelate, 20_000, reached);
   if (!reached) return;
@@ -712,19 +753,34 @@ task automatic test_probe_init();
   first = longint'(latency) + longint'(FilterFirstSlot);
   erle_arm(0, first, first + 255);
   while (!erle[0].done && cycle < cycle_budget) @(posedge clk);
-  ctrl_write(1'b0, 1'b0, latency);
+  ctrl_write_early(1'b0, 1'b0, latency);
   tb_check(erle[0].done, "the initial ERLE window did not complete");
-  initial_db   = erle_db(0);
-  loaded_count = loaded_attempt_slot + 1;
-  $display("probe_init %s: initial ERLE %0.2f dB (model %0.2f, twin %0.2f) over pairs %0d..%0d",
-           cable_name, initial_db, erle[0].model_db, erle[0].twin_db, erle[0].first, erle[0].last);
-  $display("probe_init %s: coefficients loaded %0d slots after probe start (model slot %0d)",
-           cable_name, loaded_count, hek_model_loaded_slot());
+  if (!erle[0].done) return;
+  result.initial_done = 1'b1;
+  result.initial_db = window_figure(0);
+  result.initial_model_db = erle[0].model_db;
+  result.initial_twin_db = erle[0].twin_db;
+  result.initial_hash = erle[0].line_hash;
+  result.loaded_count = loaded_attempt_slot + 1;
+  $display(
+      "probe_init %s %s: initial ERLE %0.2f dB (model %0.2f, twin %0.2f) over pairs %0d..%0d",
+      cable_name, tail_text, result.initial_db, erle[0].model_db, erle[0].twin_db, erle[0].first,
+      erle[0].last);
+  $display("probe_init %s %s: coefficients loaded %0d slots after probe start (model slot %0d)",
+           cable_name, tail_text, result.loaded_count, hek_model_loaded_slot());
   tb_check(loaded_pulses == 1, $sformatf("%0d load pulses", loaded_pulses));
-  tb_check(loaded_count <= 33_000, "coefficients loaded later than 33,000 symbols");
-  tb_check(initial_db >= 45.0, "initial ERLE below 45 dB");
+  tb_check(result.loaded_count <= 33_000, "coefficients loaded later than 33,000 symbols");
   // the scan ended before the first filter slot, where the ERLE window began
   check_tdr(latency, cable_name == "c1000_open" || cable_name == "c300_stub");
+  apb_read(addr_tdr, result.tdr);
+  read_tail_gain(result.gain);
+  if (tail_on) tail_truth_report(latency, result.gain);
+  if (!to_lms) return;
+
+  if (silent) begin
+    hold_noise_burst(reached);
+    if (!reached) return;
+  end
   wait_phase(PhConverge, 400_000, reached);
   tb_check(reached, "CONVERGE not reached");
   if (!reached) return;
@@ -732,10 +788,94 @@ task automatic test_probe_init();
   erle_arm(1, converge_slot + 50_000, converge_slot + 50_000 + 4095);
   while (!erle[1].done && cycle < cycle_budget) @(posedge clk);
   tb_check(erle[1].done, "the ERLE window after LMS did not complete");
-  lms_db = erle_db(1);
-  $display("probe_init %s: ERLE after 50,000 symbols of LMS %0.2f dB (model %0.2f, twin %0.2f)",
-           cable_name, lms_db, erle[1].model_db, erle[1].twin_db);
-  tb_check(lms_db >= 55.0, "ERLE after LMS below 55 dB");
+  if (!erle[1].done) return;
+  result.lms_done = 1'b1;
+  result.lms_db = window_figure(1);
+  result.lms_model_db = erle[1].model_db;
+  result.lms_twin_db = erle[1].twin_db;
+  result.lms_hash = erle[1].line_hash;
+  $display(
+      "probe_init %s %s: ERLE after 50,000 symbols of LMS %0.2f dB (model %0.2f, twin %0.2f), far end %s",
+      cable_name, tail_text, result.lms_db, erle[1].model_db, erle[1].twin_db,
+      silent ? "silent" : "transmitting");
+  read_tail_gain(result.gain);
+endtask
+
+// Reset the block and open the channel again with the test's seed, so that the
+// next pass sees the same line, noise, far end and PCS symbols as the first.
+// The reset is released four edges after the channel's first cycle, as at the
+// start of the test.
+task automatic replay_begin();
+  while (apb_busy) @(posedge clk);
+  @(negedge clk);
+  far_follows_link = 1'b0;
+  far_running = 1'b0;
+  rst_n = 1'b0;
+  rng_seed(seed);
+  replay_request = 1'b1;
+  repeat (4) @(posedge clk);
+  rst_n <= 1'b1;
+  repeat (2) @(posedge clk);
+  apb_write(addr_peer, TestPeer);
+endtask
+
+// The tail may cost at most this much of a figure on a line that has no tail
+localparam real TailLossDb = 0.5;
+
+// The block runs the test twice on the same line, without the tail and then with
+// it, and the second pass is held to the targets and to the first pass's
+// figures. On a line with no far end the residual check cannot pass without the
+// tail, so the first pass ends after the initial window, and the figure after
+// LMS is taken with the far end silent. The 55 dB target is stated with the far
+// end transmitting, so that figure is printed beside it and not checked.
+task automatic test_probe_init();
+  tb_probe_pass_t off;
+  tb_probe_pass_t on;
+  bit silent;
+  bit echo_free;
+  bit reached;
+  string unit;
+  begin_test(2 * (StartupCycles + 700_000));
+  silent = hek_chan_far_peak() == 0.0;
+  echo_free = hek_chan_echo_tap(0, 1) == 0.0 && hek_chan_echo_tap(2, 1) == 0.0 &&
+      hek_chan_echo_tap(6, 1) == 0.0;
+  unit = echo_free ? "dB residual below 1 LSB^2" : "dB";
+  probe_pass(1'b0, !silent, off);
+  train_stop();
+  wait_phase(PhIdle, 200, reached);
+  replay_begin();
+  probe_pass(1'b1, 1'b1, on);
+  if (!on.initial_done || !off.initial_done) return;
+
+  // both passes saw the same line
+  tb_check(on.initial_hash == off.initial_hash,
+           "the ADC samples up to the initial window differ between the passes");
+  tb_check(on.tdr == off.tdr, $sformatf(
+           "HEK_TDR 0x%08x with the tail, 0x%08x without", on.tdr, off.tdr));
+
+  $display("probe_init %s: initial %0.2f %s with the tail, %0.2f without, %0.2f dB from the tail",
+           cable_name, on.initial_db, unit, off.initial_db, on.initial_db - off.initial_db);
+  if (!echo_free) tb_check(on.initial_db >= 45.0, "initial ERLE below 45 dB");
+  if (!silent) begin
+    tb_check(on.initial_db >= off.initial_db - TailLossDb, $sformatf(
+             "the tail costs %0.2f dB of the initial figure", off.initial_db - on.initial_db));
+  end
+  if (!on.lms_done) return;
+  if (silent) begin
+    $display(
+        "probe_init %s: ERLE after LMS %0.2f dB with the far end silent, beside the 55 dB target that needs a far end (not checked)",
+        cable_name, on.lms_db);
+  end else begin
+    if (!off.lms_done) return;
+    tb_check(on.lms_hash == off.lms_hash,
+             "the ADC samples up to the window after LMS differ between the passes");
+    $display(
+        "probe_init %s: after LMS %0.2f %s with the tail, %0.2f without, %0.2f dB from the tail",
+        cable_name, on.lms_db, unit, off.lms_db, on.lms_db - off.lms_db);
+    if (!echo_free) tb_check(on.lms_db >= 55.0, "ERLE after LMS below 55 dB");
+    tb_check(on.lms_db >= off.lms_db - TailLossDb, $sformatf(
+             "the tail costs %0.2f dB of the figure after LMS", off.lms_db - on.lms_db));
+  end
   require_streams("probe_init", '{SPhase, SDac, SResid});
 endtask
 
@@ -1057,6 +1197,7 @@ task automatic run_test();
     "readback": test_readback();
     default:
     if (is_corner_test(test_name)) run_corner_test(test_name);
+    else if (is_tail_test(test_name)) run_tail_test(test_name);
     else tb_error($sformatf("unknown test %s", test_name));
   endcase
   repeat (20) @(posedge clk);

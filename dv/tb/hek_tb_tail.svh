@@ -1,0 +1,323 @@
+// Echo tail tests of the top level
+
+// the slot whose end loads k_p, counted from probe start without the latency
+localparam int TailGainSlot = 32867;
+
+// POLE and TAIL_EN apply from the next QUIET entry, TAIL_STEP from the next update
+task automatic tail_write(bit enable, int pole, int step);
+  if (no_tail_block) return;
+  apb_write(addr_tail, (32'(step) << TailStepShift) | (32'(enable) << TailEnBit) |
+                           (32'(pole) << TailPoleShift));
+endtask
+
+// k_0 and k_1 as read, in Q7.8; the scoreboard checks the read against the model
+task automatic read_tail_gain(output int gain[2]);
+  logic [31:0] value;
+  if (no_tail_block) begin
+    gain = '{0, 0};
+    return;
+  end
+  apb_read(addr_tail_gain, value);
+  gain[0] = int'($signed(value[15:0]));
+  gain[1] = int'($signed(value[31:16]));
+endtask
+
+function automatic real tail_pole_r(int pole);
+  real a;
+  a = 2.0 ** (-TailPoleA[pole]);
+  if (TailPoleB[pole] != 0) a += 2.0 ** (-TailPoleB[pole]);
+  return 1.0 - a;
+endfunction
+
+// The least-squares gain for the pole of the channel's own echo beyond the span,
+// with a white input: (1 - r^2) times the sum over i of tap 192 + 2i + p times r^i.
+function automatic real tail_truth(int p, int latency, int pole);
+  real r;
+  real weight;
+  real sum;
+  r = tail_pole_r(pole);
+  weight = 1.0;
+  sum = 0.0;
+  for (int i = 0; i < 2000 && weight > 1.0e-9; i++) begin
+    sum += hek_chan_echo_tap(NumEcTaps + 2 * i + p, latency) * weight;
+    weight *= r;
+  end
+  return (1.0 - r * r) * sum;
+endfunction
+
+function automatic real magnitude(real value);
+  return value < 0.0 ? -value : value;
+endfunction
+
+// The gain read after the load must be the table's own least-squares gain, so an
+// open line's tail is found and a reflection in the last taps (c_tail) does not
+// become a tail. The bound covers the read's Q7.8 step, the interpolation of the
+// table at the sampling instants and the biases the specification leaves in.
+localparam real TailGainTolerance = 0.05;
+localparam real TailGainFloor = 1.0 / 64.0;
+
+task automatic tail_truth_report(input int latency, input int gain[2],
+                                 input int pole = TailPoleReset);
+  real read_lsb;
+  real truth;
+  for (int p = 0; p < 2; p++) begin
+    read_lsb = real'(gain[p]) / 256.0;
+    truth = tail_truth(p, latency, pole);
+    $display(
+        "%s %s: k_%0d read %0.4f LSB (model %0.4f, twin %0.4f), least-squares gain of the table %0.4f LSB at pole %0d",
+        test_name, cable_name, p, read_lsb, real'(hek_model_tail_gain(p)) / 65536.0,
+        hek_twin_echo_tail_gain(p), truth, pole);
+    tb_check(magnitude(read_lsb - truth) <= TailGainTolerance * magnitude(truth) + TailGainFloor,
+             $sformatf("k_%0d reads %0.4f LSB, the table's gain is %0.4f LSB", p, read_lsb, truth));
+  end
+endtask
+
+// wait for the first cycle in which the loaded gain shows
+task automatic wait_tail_loaded(input int latency, output bit reached);
+  longint target;
+  target = longint'(latency) + longint'(TailGainSlot) + 1;
+  wait_phase(PhLoad, 2 * StartupCycles, reached);
+  tb_check(reached, "LOAD not reached");
+  if (!reached) return;
+  while (attempt_slot < target && dut.phase == PhLoad && cycle < cycle_budget) @(posedge clk);
+  reached = attempt_slot >= target && dut.phase == PhLoad;
+  tb_check(reached, "LOAD ended before the tail's gain was loaded");
+endtask
+
+// 1. Slave mode at +-100 ppm: the tail bit for bit through PROBE, LOAD, CONVERGE
+// and DATA, where every residual is compared, with 9 and 11-cycle slots from
+// bursts of manual steps in CONVERGE and from the timing loop in DATA, and k_p
+// read at the load, in CONVERGE and in DATA.
+localparam int TailExactStep = 10;
+
+task automatic test_tail_exact();
+  bit reached;
+  int gain[2];
+  int loaded_gain[2];
+  int model_loaded[2];
+  int length;
+  int distinct;
+  int last_read;
+  longint resid_from;
+  longint resid_slots;
+  longint from_slot;
+  corner_begin(SlaveStartupCycles + 1_200_000, 1'b1);
+  far_check_on = 1'b1;
+  tail_write(1'b1, TailPoleReset, TailExactStep);
+  train_start();
+  wait_tail_loaded(CornerLatency, reached);
+  if (!reached) return;
+  model_loaded[0] = hek_model_tail_gain(0);
+  model_loaded[1] = hek_model_tail_gain(1);
+  read_tail_gain(loaded_gain);
+  wait_slots(5);
+  read_tail_gain(gain);
+  tail_truth_report(CornerLatency, loaded_gain);
+
+  wait_phase(PhConverge, 400_000, reached);
+  tb_check(reached, "CONVERGE not reached");
+  if (!reached) return;
+  resid_from = matched[SResid];
+  from_slot = slot_now;
+  distinct = 0;
+  last_read = (loaded_gain[1] << 16) | (loaded_gain[0] & 16'hFFFF);
+  // The timing loop holds during the bursts. With it running, the model and the
+  // block part on the order of manual and loop steps (see the known issues).
+  ctrl_write(1'b1, 1'b0, CornerLatency, 1'b1);
+  for (int burst = 0; burst < 6; burst++) begin
+    length = rng_range(7, 11);
+    for (int i = 0; i < length; i++) step_at_update(1, 8 + (i % 2));
+    for (int i = 0; i < length; i++) step_at_update(0, 8 + (i % 2));
+    read_tail_gain(gain);
+    if (((gain[1] << 16) | (gain[0] & 16'hFFFF)) != last_read) distinct++;
+    last_read = (gain[1] << 16) | (gain[0] & 16'hFFFF);
+  end
+  ctrl_write(1'b1, 1'b0, CornerLatency, 1'b0);
+  startup_to(PhData, SlaveStartupCycles, reached);
+  if (!reached) return;
+  for (int i = 0; i < 24; i++) begin
+    wait_slots(longint'(rng_range(200, 600)));
+    read_tail_gain(gain);
+    if (((gain[1] << 16) | (gain[0] & 16'hFFFF)) != last_read) distinct++;
+    last_read = (gain[1] << 16) | (gain[0] & 16'hFFFF);
+  end
+  resid_slots = slot_now - from_slot;
+
+  $display(
+      "tail_exact %s %0.1f ppm: k read at the load %0d %0d, last %0d %0d (Q7.8), %0d changes over %0d reads, exact reads in LOAD/CONVERGE/DATA %0d/%0d/%0d",
+      cable_name, ppm, loaded_gain[0], loaded_gain[1], gain[0], gain[1], distinct, 30,
+      tail_gain_exact[PhLoad], tail_gain_exact[PhConverge], tail_gain_exact[PhData]);
+  $display(
+      "tail_exact %s %0.1f ppm: %0d residuals compared over %0d CONVERGE and DATA slots, CONVERGE slots of 9/10/11 cycles %0d/%0d/%0d, DATA %0d/%0d/%0d",
+      cable_name, ppm, matched[SResid] - resid_from, resid_slots, slot_lengths[PhConverge][9],
+      slot_lengths[PhConverge][10], slot_lengths[PhConverge][11], slot_lengths[PhData][9],
+      slot_lengths[PhData][10], slot_lengths[PhData][11]);
+  tb_check(tail_gain_exact[PhLoad] >= 2, "fewer than two reads of k_p checked in LOAD");
+  tb_check(tail_gain_exact[PhConverge] >= 6, "fewer than six reads of k_p checked in CONVERGE");
+  tb_check(tail_gain_exact[PhData] >= 24, "fewer than 24 reads of k_p checked in DATA");
+  tb_check(hek_model_tail_gain(0) != model_loaded[0] || hek_model_tail_gain(1) != model_loaded[1],
+           "the model's k_p did not move after the load, so the tail's LMS was not exercised");
+  tb_check(distinct > 0, "every read of k_p after the load returned the same value");
+  tb_check(slot_lengths[PhConverge][9] > 0, "no 9-cycle CONVERGE slot");
+  tb_check(slot_lengths[PhData][9] + slot_lengths[PhData][11] > 0, "no 9 or 11-cycle DATA slot");
+  tb_check(matched[SResid] - resid_from >= 2 * (resid_slots - 8), $sformatf(
+           "%0d residuals compared over %0d slots", matched[SResid] - resid_from, resid_slots));
+  tb_check(far_errors == 0, $sformatf("%0d symbol errors", far_errors));
+  require_streams("tail_exact", '{SPhase, SDac, STxReq, SResid, SEqIn, SSlicer, SStep});
+endtask
+
+// 2. EC_FREEZE holds k_p and the LMS correction of t_p, which still decays and
+// takes its input; HEK_TAIL reads back the pole and step written, and the
+// attempt runs on a pole drawn from the seed and PN_SEED 0, whose sequence is
+// that of state 0x4000 and whose warm start must follow it.
+localparam int TailFreezeStep = 8;
+
+task automatic test_tail_freeze();
+  bit reached;
+  int pole;
+  int gain[2];
+  int frozen_gain[2];
+  int moved_before;
+  int moved_after;
+  int held_reads;
+  int last_read;
+  int now_read;
+  logic [31:0] value;
+  logic [31:0] written;
+  corner_begin(StartupCycles + 600_000, 1'b0);
+  pole = rng_range(0, 15);
+  written = (32'(TailFreezeStep) << TailStepShift) | (32'h1 << TailEnBit) | 32'(pole);
+  apb_write(addr_tail, written);
+  apb_read(addr_tail, value);
+  tb_check(value == written, $sformatf("HEK_TAIL reads 0x%08x after 0x%08x", value, written));
+  // CONVERGE may not time out before the test ends
+  apb_write(addr_converge, 32'h0040_0AFF);
+  apb_write(addr_pn_seed, 32'h0);
+  train_start();
+  wait_tail_loaded(CornerLatency, reached);
+  if (!reached) return;
+  read_tail_gain(gain);
+  tail_truth_report(CornerLatency, gain, pole);
+  wait_phase(PhConverge, 600_000, reached);
+  tb_check(reached, "CONVERGE not reached");
+  if (!reached) return;
+  wait_slots(200);
+
+  // LMS on: the read moves
+  read_tail_gain(gain);
+  last_read = (gain[1] << 16) | (gain[0] & 16'hFFFF);
+  moved_before = 0;
+  for (int i = 0; i < 12; i++) begin
+    wait_slots(longint'(rng_range(20, 60)));
+    read_tail_gain(gain);
+    now_read = (gain[1] << 16) | (gain[0] & 16'hFFFF);
+    if (now_read != last_read) moved_before++;
+    last_read = now_read;
+  end
+
+  // frozen: every read returns the gain of the freeze
+  ctrl_write_early(1'b0, 1'b1, CornerLatency);
+  wait_slots(2);
+  read_tail_gain(frozen_gain);
+  held_reads = 0;
+  for (int i = 0; i < 20; i++) begin
+    wait_slots(longint'(rng_range(10, 50)));
+    read_tail_gain(gain);
+    if (gain[0] == frozen_gain[0] && gain[1] == frozen_gain[1]) held_reads++;
+  end
+  ctrl_write_early(1'b0, 1'b0, CornerLatency);
+
+  // LMS on again
+  last_read = (frozen_gain[1] << 16) | (frozen_gain[0] & 16'hFFFF);
+  moved_after = 0;
+  for (int i = 0; i < 12; i++) begin
+    wait_slots(longint'(rng_range(20, 60)));
+    read_tail_gain(gain);
+    now_read = (gain[1] << 16) | (gain[0] & 16'hFFFF);
+    if (now_read != last_read) moved_after++;
+    last_read = now_read;
+  end
+  apb_read(addr_tail, value);
+  tb_check(value == written, $sformatf("HEK_TAIL reads 0x%08x after the attempt", value));
+  $display(
+      "tail_freeze %s: PN_SEED 0, pole %0d step %0d, reads that moved before/after the freeze %0d/%0d of 12, frozen reads equal to the freeze's %0d of 20, exact reads in CONVERGE %0d",
+      cable_name, pole, TailFreezeStep, moved_before, moved_after, held_reads,
+      tail_gain_exact[PhConverge]);
+  tb_check(moved_before > 0 && moved_after > 0, "k_p did not move with the LMS on");
+  tb_check(held_reads == 20, "k_p moved while EC_FREEZE was set");
+  tb_check(tail_gain_exact[PhConverge] >= 40, "fewer than 40 reads of k_p checked in CONVERGE");
+  require_streams("tail_freeze", '{SPhase, SDac, SResid});
+endtask
+
+// 3. Reset in the middle of CORRELATE with an access to HEK_TAIL in the first
+// cycle after it. The correlation sums and u must start again with the next
+// attempt, whose residuals and gain are compared through the load. That attempt
+// runs on the former reset PN_SEED 0x7FFF.
+task automatic test_tail_reset();
+  bit reached;
+  int gain[2];
+  logic [31:0] value;
+  corner_begin(2 * StartupCycles + 200_000, 1'b0);
+  train_start();
+  wait_phase(PhCorrelate, 20_000, reached);
+  tb_check(reached, "CORRELATE not reached");
+  if (!reached) return;
+  wait_slots(longint'(rng_range(200, 30_000)));
+  tb_check(dut.phase == PhCorrelate, "CORRELATE ended before the reset");
+  #(rng_range(1, LowPs + HighPs - 3));
+  rst_n = 1'b0;
+  repeat (rng_range(2, 6)) @(posedge clk);
+  rst_n <= 1'b1;
+
+  // a write of HEK_TAIL in the first free cycle, then its one wait state
+  while (apb_busy) @(posedge clk);
+  apb_busy = 1'b1;
+  apb_drive(1'b1, 1'b0, 1'b1, addr_tail, 32'h0000_C105);
+  @(posedge clk);
+  apb_drive(1'b1, 1'b1, 1'b1, addr_tail, 32'h0000_C105);
+  @(posedge clk);
+  tb_check(!pready, "pready in the first access cycle after reset");
+  @(posedge clk);
+  tb_check(pready && !pslverr, "the first write after reset did not complete");
+  apb_drive(1'b0, 1'b0, 1'b0, 0, '0);
+  apb_busy = 1'b0;
+  apb_read(addr_tail, value);
+  tb_check(value == 32'h0000_C105, $sformatf("HEK_TAIL reads 0x%08x after the first write", value));
+  apb_read(addr_tail_gain, value);
+  tb_check(value == 0, $sformatf("HEK_TAIL_GAIN reads 0x%08x after reset", value));
+  expect_status("after the reset in CORRELATE", int'(PhIdle), int'(CauseNone), 0);
+
+  // a fresh attempt, compared through the load and the first filter slots
+  corner_settings(1'b0);
+  apb_write(addr_pn_seed, 32'h7FFF);
+  far_follows_link = 1'b1;
+  train_start();
+  wait_tail_loaded(CornerLatency, reached);
+  if (!reached) return;
+  read_tail_gain(gain);
+  tail_truth_report(CornerLatency, gain);
+  while (attempt_slot < longint'(CornerLatency + FilterFirstSlot + 1000) && dut.phase == PhLoad &&
+         cycle < cycle_budget) @(posedge clk);
+  read_tail_gain(gain);
+  $display(
+      "tail_reset %s: reset in CORRELATE, HEK_TAIL written in the first cycle after it, the next attempt compared to probe slot %0d with k %0d %0d (Q7.8)",
+      cable_name, attempt_slot, gain[0], gain[1]);
+  tb_check(tail_gain_exact[PhLoad] >= 2, "fewer than two reads of k_p checked in LOAD");
+  require_streams("tail_reset", '{SPhase, SDac, SResid});
+endtask
+
+function automatic bit is_tail_test(string name);
+  case (name)
+    "tail_exact", "tail_freeze", "tail_reset": return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+task automatic run_tail_test(string name);
+  case (name)
+    "tail_exact": test_tail_exact();
+    "tail_freeze": test_tail_freeze();
+    "tail_reset": test_tail_reset();
+    default: tb_error($sformatf("unknown tail test %s", name));
+  endcase
+endtask
