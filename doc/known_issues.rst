@@ -17,17 +17,18 @@ and reports them without failing.
 
    * - item
      - reason
-   * - ``probe_init`` on c1000_open (45 dB initial and 55 dB converged ERLE)
-     - The open 1,000 m line discharges slowly, so about -30 dB of the echo energy
-       falls after the 96-symbol span. The initial ERLE is 23.3 dB, the residual
-       check fails on every attempt and CONVERGE is never reached. The TDR result is
-       right (lag 159, +32 LSB). A one-pole tail beyond the span was studied on the
-       double-precision twin (``make twin-tail``) and not built: the buildable form,
-       with its gain taken from the last four taps of each phase, reached 35.7 dB,
-       and a least-squares gain from the cable table, which no gain rule can beat,
-       39.6 dB. The cable table itself stops at 128 symbols, so part of the open
-       line's echo is missing from it. The channel was not changed to meet the
-       target.
+   * - ``probe_init`` on c1000_open (seeds 7, 11 and 13), ``tail_exact`` (c1000 at
+       +100 and -100 ppm) and ``tail_reset`` (c1000_open)
+     - With the echo tail on, the block's residuals differ from the model's by one
+       Q.8 unit from the first filter slots on, in both phases and with both
+       signs. The runs without the tail are exact, and k_p read after the load
+       agrees with the model. The 45 dB target on c1000_open is therefore not yet
+       measured on the block.
+   * - ``tail_freeze`` (c1000, ``PN_SEED`` 0)
+     - With ``PN_SEED`` 0 and the tail on, the block's residuals differ from the
+       model's by up to six Q.8 units from the first filter slot on. A seed of 0
+       sends the sequence of state 0x4000, and the specification starts u from
+       that sequence.
 
 Features not built yet
 ----------------------
@@ -104,7 +105,17 @@ Weaknesses
   only after a spacing violation, which ends the attempt, and no test reaches it.
 - An EC_FREEZE or gear write that completes in slot cycle 7 or 8 takes effect one
   update later than the cycle after the write, because the lane command is built
-  a cycle ahead.
+  a cycle ahead. ``probe_init`` and ``tail_freeze`` therefore time their
+  EC_FREEZE writes to complete in slot cycle 3.
+- In slave mode with the timing loop running, bursts of manual steps written in
+  slot cycles 8 and 9 of CONVERGE made the model and the block issue their steps
+  in a different order (c1000 at +100 ppm, seed 41, first at cycle 687,233, on the
+  block before the echo tail). Which of the two departs from the specification
+  was not worked out. ``tail_exact`` holds the loop with TIMING_FREEZE during its
+  bursts, so it does not meet the case.
+- No test makes two 9-cycle slots in a row. A slot is 9 cycles long when a phase
+  step moves a strobe across a clock edge, which a step of 1/64 symbol does once
+  in six or seven steps, and at most one step is issued per slot.
 - A CI run takes 23.8 minutes and 169 processor-minutes on eight cores of an
   otherwise idle machine (``.ci/run`` on a clean clone of this tree). The proofs run
   alone first (1.7 minutes), because their time limit is wall time and the lane

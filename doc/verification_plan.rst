@@ -32,8 +32,9 @@ Environment
      - echo and far-end responses written by ``dv/scripts/gen_cables.py`` from
        RLGC values
    * - reference model
-     - ``dv/c/hek_model.c``
-     - every computation of the specification, bit for bit
+     - ``dv/c/hek_model*.c``
+     - every computation of the specification, bit for bit, the echo tail in
+       ``hek_model_tail.c``
    * - twin
      - ``dv/c/hek_twin.c``
      - the same DSP in double precision, to bound the fixed-point loss
@@ -86,7 +87,8 @@ from a random initial state with assertions on.
      - failed attempts until FAIL, then START trains again
    * - ``probe_init``
      - initial ERLE, load slot and ERLE after 50,000 symbols of LMS with the far
-       end on, against the targets, beside the twin's figures
+       end on, against the targets, beside the model's and the twin's figures,
+       once without the echo tail and once with it on the same line (below)
    * - ``exact_taps``
      - with no noise and an echo on the ADC grid, every loaded tap read back over
        APB equals the true echo within one LSB, at converter latency 0 and 7
@@ -98,6 +100,26 @@ from a random initial state with assertions on.
    * - ``readback``
      - EC, FFE and DFE words read in several phases against the model's words and
        the capture bounds, also with the strobes stopped
+
+``probe_init`` runs the block twice. The first pass writes ``TAIL_EN`` 0, then
+the block is reset and the channel is opened again with the same seed, so the
+second pass, with the tail at its reset settings, sees the same ADC samples, far
+end and PCS symbols. A hash of every ADC sample up to the end of each ERLE window
+must be the same in both passes, or the comparison is not fair and the test
+fails. The second pass must meet the targets, and its initial and converged
+figures may be at most 0.5 dB below those of the first. The TDR result must be
+the same in both, and k_p read after the load must be the least-squares gain of
+the cable table's own echo beyond the span for the pole, within 5% plus 1/64 LSB,
+so that an open line's tail is found and c_tail's reflection in the last four
+taps does not become one. On c_noecho, which has no echo, the figures are the
+residual error power instead and the targets do not apply. c1000_open has no far
+end (its table's far-end response is zero), so the residual check cannot pass
+without the tail and the first pass ends after its initial window. With the tail,
+noise at the echo's power stands in for the two loud blocks that end HOLD, because
+nothing else can end it, and the line is silent again before CONVERGE. HOLD
+adapts nothing, so the noise leaves no trace. The figure after LMS is then taken
+with the line silent. It is printed beside the 55 dB target, which is stated with
+the far end transmitting, and not checked against it.
 
 The far end of these tests is the channel's PAM3 source, not a second block, so
 it has no probe of its own. A master listens for it in HOLD, so the source starts
@@ -197,13 +219,15 @@ testbench like the others.
    * - ``far_mid_probe``
      - the far end starts during PROBE, the residual check fails with cause
        RESIDUAL at the slot worked out from the specification, the block backs off
-       and the retry passes its check once the far end is silent
+       and the retry passes its check once the far end is silent, with a tail gain
+       from its own period. On c1000_open, which has no far end, noise at the
+       echo's power stands in for it
    * - ``clip_probe``
      - the ADC clips during CORRELATE, the count passes CLIP_LIMIT, the attempt
        fails with cause CLIP at the first filter slot and the retry passes
    * - ``dc_fraction``
      - an ADC offset of 0.37 LSB with an echo 20 dB below full scale still gives
-       45 dB initial ERLE
+       45 dB initial ERLE, on c1000, and with the tail on c1000_open and short
    * - ``step_in_lms``
      - manual phase steps land in the update cycles of 9-cycle slots, and the model
        comparison stays exact
@@ -232,6 +256,52 @@ testbench like the others.
      - with ``DATA_THR`` at 0 no symbol is good, so CONVERGE times out after
        ``CONV_TIMEOUT`` * 1,024 slots and uses the last retry. The next attempt,
        with a timeout of 0, leaves CONVERGE after one slot for FAIL with FAILED set
+
+Echo tail
+---------
+
+These tests are in ``dv/tb/hek_tb_tail.svh``. Every residual is compared with
+the model in all of them, so the tail's estimate is checked bit for bit in every
+filter slot, and ``HEK_TAIL_GAIN`` is read against the model's k_p. The model
+changes k_p at slot boundaries only, so such a read is checked in every bit, and
+the tests count these exact reads by phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``tail_exact``
+     - slave mode on c1000 at +100 and -100 ppm with ``TAIL_STEP`` 10: the tail
+       through PROBE, LOAD, CONVERGE and DATA, bursts of manual steps in the
+       update cycles of CONVERGE for 9-cycle slots (the timing loop holds during
+       the bursts) and the timing loop's 9 and 11-cycle slots in DATA. k_p is read
+       at the load (at least two exact reads), in CONVERGE (six) and in DATA (24),
+       must move after the load, and the residuals of every CONVERGE and DATA slot
+       are compared
+   * - ``tail_freeze``
+     - a pole drawn from the seed, ``TAIL_STEP`` 8 and ``PN_SEED`` 0 (which sends
+       the sequence of state 0x4000) on c1000 in master mode. ``HEK_TAIL`` reads
+       back as written, k_p moves with the LMS on, holds for 20 reads while
+       ``EC_FREEZE`` is set and moves again after it
+   * - ``tail_reset``
+     - reset in the middle of CORRELATE on c1000_open, a write of ``HEK_TAIL`` in
+       the first cycle after it, ``HEK_TAIL_GAIN`` at 0, then a new attempt on the
+       former reset ``PN_SEED`` 0x7FFF, compared through the load and 1,000 filter
+       slots, with k_p against the cable table's gain
+
+The model's own checks in ``make model-test`` cover the tail's arithmetic with
+values worked out by hand (u on a short sequence with the rounding decay, v, the
+product sums, k_p from given sums, t_p's load and recursion, the LMS step and the
+skipped correction when k_p's step saturates, each at its saturation limits, and
+the pole table against r and NORM). They also compare the model slot by slot with
+their own few-line code from the specification: the warm start of u (``PN_SEED``
+0 against 0x4000 included), the load of the taps and of k_p from the raw samples,
+t_p and the estimate of the first 256 filter pairs, and 3,000 CONVERGE slots of
+the tail's LMS with ``EC_FREEZE`` and ``TAIL_STEP`` written at slot starts, 9 and
+11-cycle slots and a cut slot that drops its update. The twin's k_p must agree
+with the model's within 0.2% plus 0.002 LSB on a line with a known one-pole
+tail.
 
 Two blocks on one line
 ----------------------
@@ -464,7 +534,9 @@ check this in simulation, and no proof of ``hek_rxfront`` states it yet.
 Not covered yet
 ---------------
 
-The link testbench's tests are not in the coverage figures, the synthesized
+No test makes two 9-cycle slots in a row, because a phase step of 1/64 symbol
+moves a strobe across a clock edge only once in six or seven steps, and at most
+one step is issued per slot. The link testbench's tests are not in the coverage figures, the synthesized
 netlist runs only ``reset_apb`` and ``retries`` (``make gls``), and the link phase
 sweep at 100 ppm runs on c1000 only. The known issues list these with their
 reasons.

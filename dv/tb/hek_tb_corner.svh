@@ -125,6 +125,7 @@ endtask
 task automatic test_far_mid_probe();
   bit silent;
   int gain[2];
+  string source;
   bit reached;
   bit passed;
   longint start_slot;
@@ -156,8 +157,9 @@ task automatic test_far_mid_probe();
       longint'(EnergyBlockPairs) + 1;
   tb_check(fail_slot == expected_slot, $sformatf(
            "RESIDUAL failure at slot %0d, expected %0d", fail_slot, expected_slot));
+  source = silent ? "interferer" : "far end";
   $display("far_mid_probe %s: %s on at probe slot %0d, RESIDUAL failure at slot %0d", cable_name,
-           silent ? "interferer" : "far end", start_slot, fail_slot);
+           source, start_slot, fail_slot);
 
   // silent line from here on
   mid_probe_quiet(silent);

@@ -737,6 +737,7 @@ task automatic probe_pass(input bit tail_on, input bit to_lms, output tb_probe_p
   longint converge_slot;
   int latency;
   string tail_text;
+  string far_text;
   latency = 1;
   result = '{default: 0};
   silent = hek_chan_far_peak() == 0.0;
@@ -794,10 +795,10 @@ task automatic probe_pass(input bit tail_on, input bit to_lms, output tb_probe_p
   result.lms_model_db = erle[1].model_db;
   result.lms_twin_db = erle[1].twin_db;
   result.lms_hash = erle[1].line_hash;
+  far_text = silent ? "silent" : "transmitting";
   $display(
       "probe_init %s %s: ERLE after 50,000 symbols of LMS %0.2f dB (model %0.2f, twin %0.2f), far end %s",
-      cable_name, tail_text, result.lms_db, erle[1].model_db, erle[1].twin_db,
-      silent ? "silent" : "transmitting");
+      cable_name, tail_text, result.lms_db, erle[1].model_db, erle[1].twin_db, far_text);
   read_tail_gain(result.gain);
 endtask
 
