@@ -17,18 +17,21 @@ and reports them without failing.
 
    * - item
      - reason
-   * - ``probe_init`` on c1000_open (seeds 7, 11 and 13), ``tail_exact`` (c1000 at
-       +100 and -100 ppm) and ``tail_reset`` (c1000_open)
-     - With the echo tail on, the block's residuals differ from the model's by one
-       Q.8 unit from the first filter slots on, in both phases and with both
-       signs. The runs without the tail are exact, and k_p read after the load
-       agrees with the model. The 45 dB target on c1000_open is therefore not yet
-       measured on the block.
-   * - ``tail_freeze`` (c1000, ``PN_SEED`` 0)
-     - With ``PN_SEED`` 0 and the tail on, the block's residuals differ from the
-       model's by up to six Q.8 units from the first filter slot on. A seed of 0
-       sends the sequence of state 0x4000, and the specification starts u from
-       that sequence.
+   * - ``probe_init`` on c_noecho, seeds 7 and 11
+     - On the line without echo the residual error power after 50,000 symbols of
+       LMS (the estimate and the DC error against the truth, with the far end
+       transmitting) is 1.88 and 1.53 dB higher with the tail than without it,
+       above the 0.5 dB that the test allows. The tail's sign-sign LMS moves k_p
+       on the far end's signal alone there. Seed 13 loses 0.25 dB. The 0.5 dB
+       rule is stated for ERLE, which this line does not have, so the test holds
+       the error power to it instead.
+   * - 55 dB after 50,000 symbols of LMS on c1000_open
+     - The target is stated with the far end transmitting, and the open line has
+       none (its table's far-end response is zero). ``probe_init`` takes the figure
+       with the line silent instead and prints it beside the target without
+       checking it: 47.92, 48.20 and 47.13 dB on seeds 7, 11 and 13, against
+       47.96 dB initial (``make test TEST=probe_init CABLE=c1000_open SEED=7``,
+       and 11 and 13).
 
 Features not built yet
 ----------------------

@@ -115,7 +115,7 @@ taps does not become one. On c_noecho, which has no echo, the figures are the
 residual error power instead and the targets do not apply. c1000_open has no far
 end (its table's far-end response is zero), so the residual check cannot pass
 without the tail and the first pass ends after its initial window. With the tail,
-noise at the echo's power stands in for the two loud blocks that end HOLD, because
+noise 20 dB below the echo stands in for the two loud blocks that end HOLD, because
 nothing else can end it, and the line is silent again before CONVERGE. HOLD
 adapts nothing, so the noise leaves no trace. The figure after LMS is then taken
 with the line silent. It is printed beside the 55 dB target, which is stated with
@@ -220,8 +220,8 @@ testbench like the others.
      - the far end starts during PROBE, the residual check fails with cause
        RESIDUAL at the slot worked out from the specification, the block backs off
        and the retry passes its check once the far end is silent, with a tail gain
-       from its own period. On c1000_open, which has no far end, noise at the
-       echo's power stands in for it
+       from its own period. On c1000_open, which has no far end, noise 20 dB
+       below the echo stands in for it
    * - ``clip_probe``
      - the ADC clips during CORRELATE, the count passes CLIP_LIMIT, the attempt
        fails with cause CLIP at the first filter slot and the retry passes

@@ -109,10 +109,11 @@ task automatic slicer_snr(output real snr);
   snr = db10((2.0 / 3.0) * 8192.0 * 8192.0 * real'(snr_count) / snr_error_sum);
 endtask
 
-// A line with no far end (c1000_open) gets a broadband interferer at the echo's
-// power in its place, which fails the residual check just as well.
+// A line with no far end (c1000_open) gets a broadband interferer 20 dB below
+// the echo in its place, which fails the residual check just as well. At the
+// echo's own power it would clip the ADC and fail the attempt with CLIP instead.
 task automatic mid_probe_wake(bit silent);
-  if (silent) hek_chan_config("noise_db", 0.0);
+  if (silent) hek_chan_config("noise_db", InterfererDb);
   else far_start_now();
 endtask
 

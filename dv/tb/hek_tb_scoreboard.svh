@@ -628,8 +628,11 @@ function automatic void step_channel();
   bit truth;
   int steps_before;
   steps_before = hek_chan_pi_steps();
-  hek_chan_cycle(int'(dac_strobe), pam3_value(dac_symbol), int'(pi_step), int'(pi_dir), chan_strobe,
-                 chan_data);
+  // Before the block's first clock edge its outputs still hold their random
+  // start values, reset or not, so the line takes nothing from it in reset.
+  // Otherwise a stray DAC strobe there leaves an echo in QUIET on some seeds.
+  hek_chan_cycle(int'(dac_strobe && rst_n), rst_n ? pam3_value(dac_symbol) : 0,
+                 int'(pi_step && rst_n), int'(pi_dir && rst_n), chan_strobe, chan_data);
   // instant i lies at 16 + 160 i ticks plus 5 ticks per net step
   if (chan_strobe != 0) begin
     if (far_align_pending && strobe_phase == 0 && strobes_on && glitch_request == GlitchNone &&

@@ -716,16 +716,18 @@ function automatic real window_figure(int window);
   return -db10(erle[window].error_energy / real'(erle[window].samples));
 endfunction
 
-// A line with no far end (c1000_open) has nothing to end HOLD, so noise at
-// the echo's power stands in for two loud blocks from HOLD entry. HOLD adapts
+// A line with no far end (c1000_open) has nothing to end HOLD, so noise 20 dB
+// below the echo stands in for two loud blocks from HOLD entry. HOLD adapts
 // nothing, and the line is silent again before CONVERGE begins.
+localparam real InterfererDb = -20.0;
+
 task automatic hold_noise_burst(output bit reached);
   longint hold_slot;
   wait_phase(PhHold, 400_000, reached);
   tb_check(reached, "HOLD not reached");
   if (!reached) return;
   hold_slot = attempt_slot;
-  hek_chan_config("noise_db", 0.0);
+  hek_chan_config("noise_db", InterfererDb);
   while (attempt_slot < hold_slot + 2 * EnergyBlockPairs && cycle < cycle_budget) @(posedge clk);
   hek_chan_config("noise_db", -60.0);
 endtask
@@ -750,6 +752,8 @@ task automatic probe_pass(input bit tail_on, input bit to_lms, output tb_probe_p
   train_start();
   startup_to(PhCorrelate, 20_000, reached);
   if (!reached) return;
+  $display("probe_init %s %s: CORRELATE seen %0d cycles and %0d ADC samples after the line's start",
+           cable_name, tail_text, cycle - chan_epoch, adc_hash_samples);
   ctrl_write(1'b0, 1'b1, latency);
   first = longint'(latency) + longint'(FilterFirstSlot);
   erle_arm(0, first, first + 255);
