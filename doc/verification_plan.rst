@@ -534,9 +534,7 @@ check this in simulation, and no proof of ``hek_rxfront`` states it yet.
 Not covered yet
 ---------------
 
-No test makes two 9-cycle slots in a row, because a phase step of 1/64 symbol
-moves a strobe across a clock edge only once in six or seven steps, and at most
-one step is issued per slot. The link testbench's tests are not in the coverage figures, the synthesized
-netlist runs only ``reset_apb`` and ``retries`` (``make gls``), and the link phase
-sweep at 100 ppm runs on c1000 only. The known issues list these with their
-reasons.
+The link testbench's tests are not in the coverage figures, the synthesized
+netlist runs only ``reset_apb`` and ``retries`` (``make gls``), the link phase
+sweep at 100 ppm runs on c1000 only, and no test makes two 9-cycle slots in a
+row. The known issues list these with their reasons.
