@@ -90,6 +90,11 @@ Weaknesses
   to reach HOLD at all on that cable.
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
   the target, and on short 56.6 to 56.9 dB.
+- With the echo tail, the converged ERLE with the far end transmitting comes
+  closest to the 0.5 dB allowed on c_tail and short with seed 7: 56.62 against
+  57.09 dB (0.46 dB) and 56.67 against 57.08 dB (0.41 dB) without the tail, on
+  the same line (``make test TEST=probe_init CABLE=c_tail SEED=7``). The other
+  cables and seeds lose at most 0.32 dB, and the initial figures at most 0.07 dB.
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.
