@@ -17,18 +17,21 @@ and reports them without failing.
 
    * - item
      - reason
-   * - ``probe_init`` on c1000_open (45 dB initial and 55 dB converged ERLE)
-     - The open 1,000 m line discharges slowly, so about -30 dB of the echo energy
-       falls after the 96-symbol span. The cable table holds this echo for 307
-       symbols, until what is left out is below -80 dB of its energy. Without a
-       tail the initial ERLE is 19.8 dB with seeds 7, 11 and 13, the residual check fails on every attempt and
-       CONVERGE is never reached. The TDR result is right (lag 159, +32 LSB). The
-       one-pole tail of the specification (section Echo tail) is not built yet. In
-       the twin (``make twin-tail``) it reaches 48.0 dB initial with the reset
-       ``PN_SEED`` (0x0089) and 47.8 to 48.2 dB after 50,000 symbols of LMS with
-       the far end silent. A one-pole fit
-       to the table allows 49.3 dB against a white input. The 55 dB target is
-       stated with the far end transmitting, which an open line has none of.
+   * - ``probe_init`` on c_noecho, seeds 7 and 11
+     - On the line without echo the residual error power after 50,000 symbols of
+       LMS (the estimate and the DC error against the truth, with the far end
+       transmitting) is 1.88 and 1.53 dB higher with the tail than without it,
+       above the 0.5 dB that the test allows. The tail's sign-sign LMS moves k_p
+       on the far end's signal alone there. Seed 13 loses 0.25 dB. The 0.5 dB
+       rule is stated for ERLE, which this line does not have, so the test holds
+       the error power to it instead.
+   * - 55 dB after 50,000 symbols of LMS on c1000_open
+     - The target is stated with the far end transmitting, and the open line has
+       none (its table's far-end response is zero). ``probe_init`` takes the figure
+       with the line silent instead and prints it beside the target without
+       checking it: 47.92, 48.20 and 47.13 dB on seeds 7, 11 and 13, against
+       47.96 dB initial (``make test TEST=probe_init CABLE=c1000_open SEED=7``,
+       and 11 and 13).
 
 Features not built yet
 ----------------------
@@ -150,6 +153,11 @@ Weaknesses
   tail (``make twin-tail``, rows reach).
 - The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
   the target, and on short 56.8 to 57.2 dB.
+- With the echo tail, the converged ERLE with the far end transmitting comes
+  closest to the 0.5 dB allowed on c_tail and short with seed 7: 56.62 against
+  57.09 dB (0.46 dB) and 56.67 against 57.08 dB (0.41 dB) without the tail, on
+  the same line (``make test TEST=probe_init CABLE=c_tail SEED=7``). The other
+  cables and seeds lose at most 0.32 dB, and the initial figures at most 0.07 dB.
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.
@@ -177,7 +185,17 @@ Weaknesses
   only after a spacing violation, which ends the attempt, and no test reaches it.
 - An EC_FREEZE or gear write that completes in slot cycle 7 or 8 takes effect one
   update later than the cycle after the write, because the lane command is built
-  a cycle ahead.
+  a cycle ahead. ``probe_init`` and ``tail_freeze`` therefore time their
+  EC_FREEZE writes to complete in slot cycle 3.
+- In slave mode with the timing loop running, bursts of manual steps written in
+  slot cycles 8 and 9 of CONVERGE made the model and the block issue their steps
+  in a different order (c1000 at +100 ppm, seed 41, first at cycle 687,233, on the
+  block before the echo tail). Which of the two departs from the specification
+  was not worked out. ``tail_exact`` holds the loop with TIMING_FREEZE during its
+  bursts, so it does not meet the case.
+- No test makes two 9-cycle slots in a row. A slot is 9 cycles long when a phase
+  step moves a strobe across a clock edge, which a step of 1/64 symbol does once
+  in six or seven steps, and at most one step is issued per slot.
 - A CI run takes 23.8 minutes and 169 processor-minutes on eight cores of an
   otherwise idle machine (``.ci/run`` on a clean clone of this tree). The proofs run
   alone first (1.7 minutes), because their time limit is wall time and the lane

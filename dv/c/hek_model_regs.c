@@ -50,6 +50,7 @@ void hek_m_regs_reset(struct hek_model *m) {
   m->peer = HEK_PEER_RESET;
   m->data_gate = HEK_DATA_GATE_RESET;
   m->gate_expired = 0;
+  m->tail = HEK_TAIL_RESET;
   m->irq_status = HEK_IRQ_STATUS_RESET;
   m->tdr = HEK_TDR_RESET;
 }
@@ -232,6 +233,14 @@ static uint32_t reg_value(const struct hek_model *m, int index, uint32_t *unknow
     case HEK_DATA_GATE:
       value = m->data_gate;
       break;
+    case HEK_TAIL:
+      value = m->tail;
+      break;
+    case HEK_TAIL_GAIN:
+      value = (((uint32_t)hek_asr(m->tail_k[0], 8) << HEK_TAIL_GAIN_K0_SHIFT) & HEK_TAIL_GAIN_K0_MASK) |
+              (((uint32_t)hek_asr(m->tail_k[1], 8) << HEK_TAIL_GAIN_K1_SHIFT) & HEK_TAIL_GAIN_K1_MASK);
+      if (m->tail_undefined) *unknown = HEK_TAIL_GAIN_K0_MASK | HEK_TAIL_GAIN_K1_MASK;
+      break;
     default:
       break;
   }
@@ -354,6 +363,9 @@ void hek_m_apply_writes(struct hek_model *m) {
         break;
       case HEK_DATA_GATE:
         m->data_gate = data & (HEK_DATA_GATE_THR_MASK | HEK_DATA_GATE_WINDOWS_MASK);
+        break;
+      case HEK_TAIL:
+        m->tail = data & (HEK_TAIL_POLE_MASK | HEK_TAIL_EN_MASK | HEK_TAIL_STEP_MASK);
         break;
       default:
         break;

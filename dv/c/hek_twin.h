@@ -71,6 +71,10 @@ double hek_twin_tail_gain(int p);
    loaded, either form) */
 long long hek_twin_tail_value(const char *key, int p);
 
+/* k_p of the echo tail of the specification (LSB), which the twin runs like the
+   block, without rounding, whenever the attempt's TAIL_EN is set */
+double hek_twin_echo_tail_gain(int p);
+
 /* accessors */
 int hek_twin_phase(void);
 long long hek_twin_slot(void);

@@ -590,6 +590,9 @@ int main(int argc, char **argv) {
   write_both(HEK_PEER, STUDY_PEER);
   write_both(HEK_CTRL, sim.ctrl);
   write_both(HEK_PN_SEED, (unsigned)opt.pn_seed);
+  /* the study's designs stand in for the specified tail, so the model and the
+     twin run without theirs */
+  write_both(HEK_TAIL, HEK_TAIL_RESET & ~HEK_TAIL_EN_MASK);
   write_both(HEK_TRAIN, HEK_SET(HEK_TRAIN_START, 1) | HEK_SET(HEK_TRAIN_RETRIES, 0));
 
   while (!sim.window_done[1] && sim.cycle < 10LL * RUN_LIMIT) {
