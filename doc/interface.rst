@@ -590,8 +590,8 @@ sigma_p = sgn(res[s-1][p]) * sgn(u[s-1]) and sgn(0) = 0,
 
 so k_p moves by 2^-``TAIL_STEP`` LSB and t_p by the same step times u[s]. t_p
 then keeps following k_p * u without a product, within the rounding of the
-shifts. When the step of k_p saturates (k_p at its 24-bit limit and sigma_p
-pushing further), w_p is t_p[s] for that phase, so t_p does not run away from
+shifts. When sat24 clips the step of k_p (the exact sum
+lies outside the 24-bit range), w_p is t_p[s] for that phase, so t_p does not run away from
 k_p * u. The update lands at the next slot start. If no slot follows (a lost
 strobe or STOP ends the phase first), it lands at the next slot start whenever
 that comes, and until then k_p and t_p read as before.
