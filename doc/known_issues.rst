@@ -44,7 +44,11 @@ Features not built yet
      - state
    * - proofs not done
      - The lane accumulators are checked in simulation only, because their proof
-       did not end within five minutes. The LOAD and HOLD bounds are proved under
+       did not end within five minutes. The lane proof assumes that every bank head
+       holds a correlation sum within 27 bits at the load pass, which the
+       requirements' bound on the period sum gives and an assertion checks in
+       simulation. The echo tail (``hek_ectail``) has no proof of its own, and its
+       arithmetic is checked by the EC unit testbench and the top-level tests. The LOAD and HOLD bounds are proved under
        an assumption on the block results of ``hek_rxfront`` (at most one a slot,
        and the next within 64 slots), which is checked in simulation only.
    * - gate-level tests beyond reset
@@ -58,12 +62,16 @@ Weaknesses
 - The unit testbenches were written by the designers of their units from the
   specification. Their expected values are independent code, but not an
   independent reading. The top-level tests and the reference model are.
-- The cell area is 94.2% of the limit by ``make synth`` (94,246 NAND2), against the
-  plan's estimate of about 87.6%.
+- The cell area is 98.9% of the limit by ``make synth`` (98,862 NAND2), against the
+  plan's estimate of about 87.6%. The echo tail (``hek_ectail``, 4,798 NAND2) took
+  nearly twice its budget of about 2,500. It was paid by savings in the lanes
+  (the load pass doubles the head and adds twice the load constant, 727 NAND2)
+  and in the tail's own gain step, so the total stays under 99,000, but the
+  margin to that figure is 138 NAND2.
 - Synthesis aims at 85% of the period. At the full period it gives spare time back
   for area until its own layout estimate is just met, and the slack with ideal
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
-- With ideal clocks the slack of ``make synth`` is +0.52 ns. The thinnest paths are
+- With ideal clocks the slack of ``make synth`` is +0.40 ns. The thinnest paths are
   the load constant in ``hek_ecctl`` (from the phase select through the ten-term
   sum into ``load_q``), which measured +0.24 to +0.77 ns over several runs, and the
   DFE's MSE (+0.11 to +0.82 ns), against about +1.3 ns for the lane ALU paths. They
@@ -91,8 +99,10 @@ Weaknesses
   every ``link``, ``link2``, start-order and sweep test now checks at both ends.
   Over the same tests the slave had 24.2 to 30.4 dB, and no end's gate ran out.
   Each figure comes from one seed.
-- The specification does not say in which cycle a symbol is judged against
-  ``DATA_THR``, ``GATE_THR`` and ``GATE_WINDOWS``. A write of ``DATA_THR`` that
+- The specification leaves open the cycle in which a symbol is judged against
+  ``DATA_THR``, ``GATE_THR`` and ``GATE_WINDOWS`` (between the phase-1 strobe of its
+  pair and the start of slot m + 2), so a test cannot time a write to a given
+  symbol inside that stretch. A write of ``DATA_THR`` that
   completed in slot cycle 3 of slot w made symbol w - 1 bad in the RTL, while the
   model judges a symbol when its pair closes and starts with symbol w, so the two
   took a CONVERGE timeout one slot apart. The top-level tests therefore make bad
@@ -147,7 +157,11 @@ Weaknesses
 - A large ADC offset still reaches the tail's gain. On the short cable a raw
   offset of 300 LSB costs 2.1 dB of initial ERLE and 600 LSB costs 6.4 dB (72.7
   against 79.1 dB, about -74 dB of the echo), against the 0.5 dB allowed
-  (``make twin-tail``, rows dc300 and dc600).
+  (``make twin-tail``, rows dc300 and dc600). The cause is the load pass's
+  constant 32,865, which leaves the period's DC estimate 8.8e-6 of the offset low,
+  so the load constant C_p that the gain uses carries about 0.29 LSB per LSB of
+  offset. A more exact constant would remove it and was not built, because it
+  lengthens one of the load pass's thinnest timing paths.
 - ``POLE`` 12 to 15 leave 5 to 37% of a cold start in u after the warm start, and
   their P_p saturates at a raw offset of 352 to 1,127 LSB, which leaves a false
   tail (``make twin-tail``, rows reach).
