@@ -74,8 +74,8 @@ register defaults unless the test sets a field. The cable models are those of
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | 94,246 NAND2 (94.2%) | `make synth` |
-| setup slack at 75 MHz, slow corner, before layout | not negative | +0.52 ns with ideal clocks and wires by fan-out, +2.01 ns by the synthesis estimate | `make synth` |
+| cell area | at most 100,000 NAND2 | 98,862 NAND2 (98.9%), of which the echo tail 4,798 | `make synth` |
+| setup slack at 75 MHz, slow corner, before layout | not negative | +0.40 ns with ideal clocks and wires by fan-out, +2.01 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 75.5 (75.7, 76.3), c300_stub 77.4 (76.2, 78.7), short 69.6 (70.6, 70.6), c_tail 64.6 (64.3, 64.7) dB, c1000_open 19.8 (19.8, 19.8) dB, missed | `make test TEST=probe_init CABLE=... SEED=...` |
 | ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.6 (59.6, 60.1), c300_stub 60.5 (59.9, 60.4), short 56.8 (57.2, 56.8), c_tail 55.7 (55.9, 55.3) dB, c1000_open not reached, missed | `make test TEST=probe_init CABLE=... SEED=...` |
@@ -88,10 +88,10 @@ register defaults unless the test sets a field. The cable models are those of
 | two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 9,311 and 12,254, SNR 30.4 and 30.2 dB (master 33.7 and 33.8 dB, DATA 60,103 and 61,337 symbols after its own probe), over the first 2,000 DATA symbols 24.5 and 25.1 dB (master 25.1 and 25.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points at 0 ppm, and 16 of 16 on c1000 at +100 and -100 ppm | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | formal proofs | every one passes | 9 of 9 tasks, and the bound properties hold in the simulated run | `make formal` |
-| layout of the whole design (34,596 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 44,854 cells, 765,570 um2, 61.8% of a 1,322,450 um2 die | `make pnr` |
-| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +2.94 ns slow, +4.21 ns fast | `make pnr` |
-| hold slack after layout | not negative at the slow and fast corners | +0.249 ns slow, +0.085 ns fast | `make pnr` |
-| hold buffers in the layout | none set | 5,834 cells, 43,299 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 when the 0.2 ns of setup also applied to hold) | `make pnr` |
+| layout of the whole design (37,247 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 47,961 cells, 801,820 um2, 61.7% of a 1,386,020 um2 die | `make pnr` |
+| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.29 ns slow, +4.36 ns fast | `make pnr` |
+| hold slack after layout | not negative at the slow and fast corners | +0.18 ns slow, +0.09 ns fast | `make pnr` |
+| hold buffers in the layout | no target, reported | 5,888 cells, 43,504 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 on the design before the echo tail when the 0.2 ns of setup also applied to hold) | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent | `make eq` |
 | synthesized netlist from X through reset | every output known | 0 errors in 22,019 cycles | `make gls` |
 | synthesized netlist, one top-level test | passes | `reset_apb` (c_noecho, seed 1) passed | `make gls` |
