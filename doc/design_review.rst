@@ -31,9 +31,7 @@ who had not written it. The reviewer worked each case by number against the
 specification, with the cable tables and small programs of its own, and read no
 RTL or model. E5 and E12 concern the MSE gate's specification, which was
 reviewed at the same time. Figures in the failing cases are the reviewer's own
-arithmetic, and figures in the fixes name the run that measured them. The tests
-named as coming with the model's tail are being written from the specification
-and are not in the suite yet.
+arithmetic, and figures in the fixes name the run that measured them.
 
 .. list-table::
    :header-rows: 1
@@ -497,8 +495,8 @@ and are not in the suite yet.
      - minor
      - The gain is k_p and adapts by sign-sign LMS with its own step
        ``TAIL_STEP``. The reset step is 15, from the far-end rows of row E4.
-     - ``probe_init`` on every cable and three seeds with the tail on and off,
-       which comes with the model's tail, and ``make twin-tail`` (far-end rows)
+     - ``probe_init`` on every cable and three seeds with the tail on and off, and
+       ``make twin-tail`` (far-end rows)
    * - E1
      - The paper count of the tail is about 3,900 NAND2 against the plan's 2,500.
        One shared adder cannot meet a 9-cycle slot, because t_p for pair n needs
@@ -507,10 +505,11 @@ and are not in the suite yet.
        4,300, and with the gate's synthesis figure of 94,246 and the first
        build's overrun the block comes to about 99,000, the trigger for savings.
      - major
-     - The specification keeps its form. Synthesis of the tail's RTL decides the
-       area, and if the total passes 99,000 NAND2 the tail is paid by savings
-       elsewhere.
-     - ``make synth`` on the tail's RTL before it lands
+     - The specification keeps its form. The RTL shares one adder and reads the
+       signs in slot cycle 3, and synthesis gave the tail 4,798 NAND2. The total
+       passed 99,000, so savings in the lanes (the load pass doubles the head) and
+       in the tail's gain step paid for it, and the block is at 98,862.
+     - ``make synth``
    * - E2
      - A large DC offset on a cable without a tail, reset pole, short cable. With
        truncating shifts in the decay the mean of u drifts, the sum of u over the
@@ -520,10 +519,13 @@ and are not in the suite yet.
      - moderate
      - The decay rounds both shifts, for u and for t_p. This halves the residue
        but does not remove it. On short a 300 LSB offset now costs 2.1 dB of
-       initial ERLE and 600 LSB 6.4 dB (``make twin-tail``). The residue is
-       listed in the known issues, and an exact removal is open.
+       initial ERLE and 600 LSB 6.4 dB (``make twin-tail``). What remains comes
+       from the load pass's constant 32,865, which leaves the period's DC estimate
+       8.8e-6 of the offset low, so taking the QUIET window's offset out of the
+       samples before the product did not help in the twin. The residue is listed
+       in the known issues, and a more exact constant is open.
      - ``make twin-tail`` (rows dc300 and dc600), and ``dc_fraction`` on
-       c1000_open and short, which comes with the model's tail
+       c1000_open and short
    * - E3
      - ``PN_SEED`` 0 with a warm start built by stepping the generator back 512
        times. The all-zero state steps back to itself, so that start is wrong,
@@ -532,8 +534,8 @@ and are not in the suite yet.
      - moderate
      - The warm start follows the symbols actually sent, so a seed of 0 has the
        warm start of 0x4000, and an RTL that steps back starts from 0x4000.
-     - a ``PN_SEED`` 0 run with the tail on, which comes with the model's tail, and
-       ``make twin-tail`` (PN-seed sweep, where 0x0000 and 0x4000 give the same
+     - ``tail_freeze`` (``PN_SEED`` 0 written by the test, bit-exact against the
+       model), the EC unit testbench, and ``make twin-tail`` (PN-seed sweep, where 0x0000 and 0x4000 give the same
        rows)
    * - E4
      - The tail's sign-sign noise with the far end transmitting was never measured.
@@ -546,7 +548,7 @@ and are not in the suite yet.
        at seed 7, against 0.37 dB at step 14 and 0.93 dB at 13 (``make
        twin-tail``).
      - ``make twin-tail`` (far-end rows), and ``probe_init`` on every cable and
-       three seeds with the tail on and off, which comes with the model's tail
+       three seeds with the tail on and off
    * - E5
      - The far end falls silent during the MSE gate's wait, early in an activity
        window. With every decision 0 the mse falls below ``GATE_THR`` in about 66
