@@ -443,12 +443,12 @@ arithmetic, and figures in the fixes name the run that measured them.
      - Each phase keeps t_p = k_p * u as a state, advanced by the decay and an add
        or subtract of k_p, and set once for pair L + 32870 by one product on the
        multipliers, which are idle from PROBE to LOAD (specification, Echo tail).
-       k_p adapts by sign-sign LMS, so t_p follows it by a shift of u. The tail's
-       RTL and the model's tail are being built from that section and have not
-       landed.
-     - the bit-exact model comparison through LOAD, CONVERGE and DATA with
-       9-cycle slots (slave at +-100 ppm) and the readback of ``HEK_TAIL_GAIN``,
-       which come with the model's tail
+       k_p adapts by sign-sign LMS, so t_p follows it by a shift of u. The RTL
+       lends the FFE's multipliers to ``hek_ectail`` from PROBE to LOAD, with
+       assertions that a loan never meets an FFE pass.
+     - ``tail_exact`` (bit-exact against the model through LOAD, CONVERGE and DATA
+       in slave mode at +100 and -100 ppm, with 9-cycle slots, and readback of
+       ``HEK_TAIL_GAIN``), ``tail_freeze``, ``tail_reset`` and the EC unit testbench
    * - V2
      - A gate that holds DATA until the MSE estimate is below a threshold can stop
        a link that works. A master that converges to 21.5 dB, error-free with a
@@ -485,8 +485,8 @@ arithmetic, and figures in the fixes name the run that measured them.
        at about -81 dB. u starts warm, so the window is cyclic for u as for the
        taps and the cold-start floor is gone. A large offset still leaves a
        residue (row E2).
-     - ``dc_fraction`` on c1000_open and short with the tail on, which comes with
-       the model's tail, and ``make twin-tail`` (rows dc300 and dc600)
+     - ``dc_fraction`` on c1000_open and short with the tail on, and ``make
+       twin-tail`` (rows dc300 and dc600)
    * - V4
      - g_0 and g_1 already name the lanes' per-phase LMS errors. An LMS update of
        the gain built like the EC's own would carry 1/(1 - r^2), about 21.6 times
