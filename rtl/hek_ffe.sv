@@ -590,7 +590,9 @@ module hek_ffe
   `HEK_ASSERT(a_capture_one_cycle, capture |=> !capture)
   // the tail borrows the multipliers only while the equalizer has no pair to work on
   `HEK_ASSERT(a_loan_idle, mul_req_i.valid |-> !pass_q && !insert && !pair_in && !deferred_q)
-  `HEK_ASSERT(a_loan_phase, mul_req_i.valid |-> ctl_i.phase inside {PhProbe, PhCorrelate, PhLoad})
+  // The products of the last window pair still come in the slot after a CORRELATE that
+  // failed, so a loan can fall in BACKOFF, QUIET or IDLE, but never in an equalizer phase.
+  `HEK_ASSERT(a_loan_phase, mul_req_i.valid |-> !(ctl_i.phase inside {PhConverge, PhData}))
   `HEK_ASSERT_KNOWN(a_loan_known, mul_req_i.valid)
   `HEK_COVER(c_idle_turn, idle_turn && head_q == '0)
   `HEK_COVER(c_deferred_pair, insert && deferred_q)
