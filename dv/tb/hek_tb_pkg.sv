@@ -154,8 +154,8 @@ package hek_tb_pkg;
   localparam int TailPoleShift = 0;
   localparam int TailEnBit = 8;
   localparam int TailStepShift = 12;
-  localparam int TailPoleReset = 5;
-  localparam int TailStepReset = 15;
+  localparam int SpecTailPoleReset = 5;
+  localparam int SpecTailStepReset = 15;
   localparam int TailPoleA[16] = '{4, 5, 5, 5, 5, 6, 6, 6, 6, 7, 7, 7, 8, 8, 9, 9};
   localparam int TailPoleB[16] = '{0, 6, 7, 8, 0, 7, 8, 9, 0, 8, 9, 0, 9, 0, 10, 0};
 

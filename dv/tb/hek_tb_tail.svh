@@ -57,7 +57,7 @@ localparam real TailGainTolerance = 0.05;
 localparam real TailGainFloor = 1.0 / 64.0;
 
 task automatic tail_truth_report(input int latency, input int gain[2],
-                                 input int pole = TailPoleReset);
+                                 input int pole = SpecTailPoleReset);
   real read_lsb;
   real truth;
   for (int p = 0; p < 2; p++) begin
@@ -103,7 +103,7 @@ task automatic test_tail_exact();
   longint from_slot;
   corner_begin(SlaveStartupCycles + 1_200_000, 1'b1);
   far_check_on = 1'b1;
-  tail_write(1'b1, TailPoleReset, TailExactStep);
+  tail_write(1'b1, SpecTailPoleReset, TailExactStep);
   train_start();
   wait_tail_loaded(CornerLatency, reached);
   if (!reached) return;

@@ -748,7 +748,7 @@ task automatic probe_pass(input bit tail_on, input bit to_lms, output tb_probe_p
   loaded_pulses = 0;
   // CONVERGE may not time out before the LMS window ends
   apb_write(addr_converge, 32'h0040_0AFF);
-  tail_write(tail_on, TailPoleReset, TailStepReset);
+  tail_write(tail_on, SpecTailPoleReset, SpecTailStepReset);
   train_start();
   startup_to(PhCorrelate, 20_000, reached);
   if (!reached) return;
