@@ -623,7 +623,7 @@ module hek_ectail
 
   // assertions
   // the loan never meets the equalizer, which only runs in CONVERGE and DATA
-  `HEK_ASSERT(a_loan_phase, mul_req_o.valid |-> ctl_i.phase inside {PhProbe, PhCorrelate, PhLoad})
+  `HEK_ASSERT(a_loan_phase, mul_req_o.valid |-> !(ctl_i.phase inside {PhConverge, PhData}))
   // the warm start is over before u is first formed from a slot, and no slot op meets it
   `HEK_ASSERT(a_warm_in_time, unit_live_q && cycle == Cycle4 |-> !warm_q)
   `HEK_ASSERT(a_warm_alone, warm_q |-> state_q == TailWait && !tail_ctl_i.correlate)
