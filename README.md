@@ -15,6 +15,8 @@ clock and is written in SystemVerilog for IHP SG13G2.
               hek_ecctl ◄──► hek_lanes                  hek_timing ──► pi_*_o
               schedule,      24 lanes x 8 words         Gardner, 2nd order
               sums, TDR      correlate/filter/LMS
+                 │              ▲ tail estimate
+                 └──► hek_ectail (one-pole tail, uses the FFE multipliers in PROBE to LOAD)
                  ▲
    pcs_tx_*  ──► hek_probe ──► dac_*_o        hek_regs ◄──► APB3, irq_o
                  slots, PN15, phases
@@ -26,6 +28,10 @@ clock and is written in SystemVerilog for IHP SG13G2.
   correction, filtering, TDR readout and partial-update LMS.
 - Echo taps loaded in one PN15 period (x^15 + x^14 + 1), with the DC offset taken
   from the period itself.
+- A one-pole echo tail beyond the 96-symbol span, for lines that are still
+  discharging there (the open 1,000 m cable). Its gain comes from the same period
+  by least squares on the FFE's idle multipliers, and it adapts by sign-sign LMS
+  without a multiplier of its own.
 - TDR result: lag in half symbols and signed amplitude of the largest tap beyond a
   programmable start lag.
 - Startup phase machine with quiet-window energy detect, residual check, timeouts,
@@ -33,6 +39,8 @@ clock and is written in SystemVerilog for IHP SG13G2.
 - Two of these blocks link with each other: the master probes first and waits
   silent in HOLD while the slave probes, and the slave arms only on the master's
   probe.
+- DATA is entered once the DFE's MSE estimate passes a register threshold, for at
+  most a programmed number of windows, with a status bit when the bound ran out.
 - In master mode the FFE main tap moves to the stronger T/2 phase at the end of the
   equalizer's hold.
 - Slave-mode timing recovery with a Gardner detector on the equalizer input and a
