@@ -220,6 +220,11 @@ Weaknesses
   seconds against 2,250 for the single-instance lines in one run of ``make -j2
   coverage JOBS=3``), and a second build runs beside the first. A CI run with them
   has not been timed.
+- ``hek_ectail`` has no rows in the mutant table. The 30 rows were drawn before the
+  unit existed, and the drawing script adds rows only to bring each kind back to
+  15, so the unit's share needs a draw that adds rows for a new unit. Its
+  arithmetic is checked by the EC unit testbench, against a model of its own,
+  and bit-exact against the reference model at the top level.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish.
