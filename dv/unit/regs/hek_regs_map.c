@@ -12,7 +12,8 @@ int hek_header_offset(int index)
     HEK_TDR, HEK_TDR_START, HEK_QUIET, HEK_RESID, HEK_CLIP, HEK_CONVERGE,
     HEK_MSE_THR, HEK_BACKOFF, HEK_EC_GEAR, HEK_FFE_GEAR, HEK_DFE_GEAR,
     HEK_TIMING, HEK_STEP, HEK_AGC, HEK_AGC_DC, HEK_MSE, HEK_PN_SEED,
-    HEK_COEF_SEL, HEK_COEF_DATA, HEK_DC_CFG, HEK_PEER, HEK_DATA_GATE};
+    HEK_COEF_SEL, HEK_COEF_DATA, HEK_DC_CFG, HEK_PEER, HEK_DATA_GATE,
+    HEK_TAIL, HEK_TAIL_GAIN};
   if (index < 0 || index >= (int)(sizeof offsets / sizeof offsets[0])) {
     return -1;
   }
@@ -46,6 +47,7 @@ long long hek_header_reset(int offset)
   case HEK_DC_CFG: return HEK_DC_CFG_RESET;
   case HEK_PEER: return HEK_PEER_RESET;
   case HEK_DATA_GATE: return HEK_DATA_GATE_RESET;
+  case HEK_TAIL: return HEK_TAIL_RESET;
   default: return -1;
   }
 }
@@ -93,6 +95,8 @@ long long hek_header_fields(int offset)
   case HEK_PEER:
     return HEK_PEER_BLOCKS_MASK | HEK_PEER_TIMEOUT_MASK | HEK_PEER_SLAVE_QUIET_MASK;
   case HEK_DATA_GATE: return HEK_DATA_GATE_THR_MASK | HEK_DATA_GATE_WINDOWS_MASK;
+  case HEK_TAIL: return HEK_TAIL_POLE_MASK | HEK_TAIL_EN_MASK | HEK_TAIL_STEP_MASK;
+  case HEK_TAIL_GAIN: return HEK_TAIL_GAIN_K0_MASK | HEK_TAIL_GAIN_K1_MASK;
   default: return 0;
   }
 }

@@ -15,7 +15,7 @@ module tb_hek_regs;
   } access_e;
 
   // register map of the specification
-  localparam int NumRegs = 28;
+  localparam int NumRegs = 30;
   localparam logic [31:0] NoReset = 32'hDEAD_BEEF;
 
   logic [7:0] map_offset[NumRegs];
@@ -57,12 +57,14 @@ module tb_hek_regs;
     define_reg(19, "HEK_AGC", 8'h4C, AccessRw, 32'h03FF_FF3F, 32'h01F4_4010);
     define_reg(20, "HEK_AGC_DC", 8'h50, AccessRo, 32'hFFFF_F03F, NoReset);
     define_reg(21, "HEK_MSE", 8'h54, AccessRo, 32'h000F_FFFF, NoReset);
-    define_reg(22, "HEK_PN_SEED", 8'h58, AccessRw, 32'h0000_7FFF, 32'h0000_7FFF);
+    define_reg(22, "HEK_PN_SEED", 8'h58, AccessRw, 32'h0000_7FFF, 32'h0000_0089);
     define_reg(23, "HEK_COEF_SEL", 8'h5C, AccessRw, 32'h0000_03FF, 32'h0000_0000);
     define_reg(24, "HEK_COEF_DATA", 8'h60, AccessRo, 32'h800F_FFFF, NoReset);
     define_reg(25, "HEK_DC_CFG", 8'h64, AccessRw, 32'h0000_000F, 32'h0000_000E);
     define_reg(26, "HEK_PEER", 8'h68, AccessRw, 32'h00FF_F3FF, 32'h0020_4224);
     define_reg(27, "HEK_DATA_GATE", 8'h6C, AccessRw, 32'h00FF_FFFF, 32'h0080_01B7);
+    define_reg(28, "HEK_TAIL", 8'h70, AccessRw, 32'h0000_F10F, 32'h0000_F105);
+    define_reg(29, "HEK_TAIL_GAIN", 8'h74, AccessRo, 32'hFFFF_FFFF, NoReset);
   endtask
 
   // START and STOP of HEK_TRAIN and all of HEK_STEP are write-only and read 0
@@ -92,6 +94,7 @@ module tb_hek_regs;
   hek_coef_rsp_t ec_coef = '0;
   hek_coef_rsp_t ffe_coef = '0;
   hek_coef_rsp_t dfe_coef = '0;
+  hek_tail_gain_t tail_gain = '0;
   hek_cfg_t cfg;
   hek_cmd_t cmd;
   hek_coef_req_t coef_req;
@@ -117,6 +120,7 @@ module tb_hek_regs;
       .ec_coef_i     (ec_coef),
       .ffe_coef_i    (ffe_coef),
       .dfe_coef_i    (dfe_coef),
+      .tail_gain_i   (tail_gain),
       .cfg_o         (cfg),
       .cmd_o         (cmd),
       .coef_req_o    (coef_req),
@@ -276,6 +280,7 @@ module tb_hek_regs;
         value[31:12] = dc;
       end
       8'h54:   value[19:0] = mse;
+      8'h74:   value = tail_gain;
       8'h60: begin
         value[19:0] = coef_expected;
         value[31]   = coef_valid_expected;
@@ -360,6 +365,11 @@ module tb_hek_regs;
         word[15:0]  = cfg.gate_thr;
         word[23:16] = cfg.gate_windows;
       end
+      8'h70: begin
+        word[3:0]   = cfg.tail_pole;
+        word[8]     = cfg.tail_en;
+        word[15:12] = cfg.tail_step;
+      end
       default: word = '0;
     endcase
     return word;
@@ -426,6 +436,7 @@ module tb_hek_regs;
     agc_code = 6'($urandom());
     dc = 20'($urandom());
     mse = 20'($urandom());
+    tail_gain = $urandom();
   endtask
 
   // Tests
@@ -474,7 +485,7 @@ module tb_hek_regs;
   task automatic test_unmapped();
     logic [31:0] data;
     clear_pulse_counts();
-    for (int address = 32'h70; address <= 32'hFF; address++) begin
+    for (int address = 32'h78; address <= 32'hFF; address++) begin
       if (address % 4 == 0 || address % 7 == 0) begin
         read_word(8'(address), data, 1'b1);
         expect_equal($sformatf("read data of unmapped 0x%02h", address), data, 0);
