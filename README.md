@@ -100,7 +100,7 @@ register defaults unless the test sets a field. The cable models are those of
 | setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.29 ns slow, +4.36 ns fast | `make pnr` |
 | hold slack after layout | not negative at the slow and fast corners | +0.18 ns slow, +0.09 ns fast | `make pnr` |
 | hold buffers in the layout | no target, reported | 5,888 cells, 43,504 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 on the design before the echo tail when the 0.2 ns of setup also applied to hold) | `make pnr` |
-| routed netlist against the RTL | equivalent | equivalent | `make eq` |
+| routed netlist against the RTL | equivalent | not decided: 147 compare points open after the 3,600 s budget, on the tree with the echo tail (equivalent on the tree before it), listed in the known issues | `make eq` |
 | synthesized netlist from X through reset | every output known | 0 errors in 22,019 cycles | `make gls` |
 | synthesized netlist, one top-level test | passes | `reset_apb` (c_noecho, seed 1) passed | `make gls` |
 
