@@ -80,21 +80,27 @@ Each figure was measured in this tree by the make target beside it, with the
 register defaults unless the test sets a field. The cable models are those of
 `dv/tests/cases`. Failing items are in `doc/known_issues.rst`.
 
+Release 1.0 is not declared yet. Every feature is built and every target of the
+requirements is met, but two listed items are open: `probe_init` on the line
+without echo fails its own check on the echo tail's LMS noise (seeds 7 and 11),
+and `make eq` gave no answer within its budget on the tree with the tail.
+
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | cell area | at most 100,000 NAND2 | 98,862 NAND2 (98.9%), of which the echo tail 4,798 | `make synth` |
 | setup slack at 75 MHz, slow corner, before layout | not negative | +0.40 ns with ideal clocks and wires by fan-out, +2.01 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
-| initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 75.5 (75.7, 76.3), c300_stub 77.4 (76.2, 78.7), short 69.6 (70.6, 70.6), c_tail 64.6 (64.3, 64.7) dB, c1000_open 19.8 (19.8, 19.8) dB, missed | `make test TEST=probe_init CABLE=... SEED=...` |
-| ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.6 (59.6, 60.1), c300_stub 60.5 (59.9, 60.4), short 56.8 (57.2, 56.8), c_tail 55.7 (55.9, 55.3) dB, c1000_open not reached, missed | `make test TEST=probe_init CABLE=... SEED=...` |
-| initial ERLE with a 0.37 LSB offset and an echo 20 dB below full scale | at least 45 dB | 70.5 dB | `make test TEST=dc_fraction CABLE=c1000 SEED=23` |
-| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 7,422, 30.1 dB (27.2 dB over the first 2,000 DATA symbols), 0 errors in 200,073 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
-| slave mode, c1000 -100 ppm | as above | DATA after 7,826, 30.1 dB (24.6 dB over the first 2,000), 0 errors in 200,071 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
-| slave mode, c300_stub +100 ppm | as above | DATA after 5,910, 34.3 dB (24.2 dB over the first 2,000), 0 errors in 200,069 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 6,370, SNR 34.6 dB (master 35.0 dB), over the first 2,000 DATA symbols 27.8 dB (master 32.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, short -100 ppm | as above | slave DATA after 6,700, SNR 36.6 dB (master 35.0 dB), over the first 2,000 DATA symbols 30.0 dB (master 25.9 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
-| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 9,311 and 12,254, SNR 30.4 and 30.2 dB (master 33.7 and 33.8 dB, DATA 60,103 and 61,337 symbols after its own probe), over the first 2,000 DATA symbols 24.5 and 25.1 dB (master 25.1 and 25.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
-| master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable | 40 of 40 points at 0 ppm, and 16 of 16 on c1000 at +100 and -100 ppm | `make test` (lines `sweep2_0` to `sweep2_7`) |
+| initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 77.2 (77.4, 77.4), c300_stub 83.6 (82.7, 83.7), short 77.3 (77.2, 77.3), c_tail 64.3 (64.2, 64.3), c1000_open 48.0 (48.0, 48.0) dB with the echo tail; 31.8 dB on c1000_open without it | `make test TEST=probe_init CABLE=... SEED=...` |
+| ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.2 (61.0, 61.0), c300_stub 61.2 (61.3, 61.1), short 56.7 (57.6, 57.5), c_tail 56.6 (56.5, 56.4) dB with the tail, at most 0.47 dB below the same line without it; c1000_open has no far end, 47.9 (48.2, 47.1) dB with the line silent, listed | `make test TEST=probe_init CABLE=... SEED=...` |
+| initial ERLE with a 0.37 LSB offset and an echo 20 dB below full scale | at least 45 dB | 73.3 dB | `make test TEST=dc_fraction CABLE=c1000 SEED=23` |
+| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 7,422, 30.1 dB (27.5 dB over the first 2,000 DATA symbols), 0 errors in 200,079 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
+| slave mode, c1000 -100 ppm | as above | DATA after 7,502, 30.1 dB (24.7 dB over the first 2,000), 0 errors in 200,061 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
+| slave mode, c300_stub +100 ppm | as above | DATA after 5,869, 34.3 dB (24.3 dB over the first 2,000), 0 errors in 200,060 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 6,323, SNR 34.7 dB (master 34.9 dB), over the first 2,000 DATA symbols 27.9 dB (master 30.3 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, short -100 ppm | as above | slave DATA after 6,700, SNR 36.6 dB (master 35.0 dB), over the first 2,000 DATA symbols 30.0 dB (master 26.4 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
+| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 9,334 and 12,212, SNR 30.5 and 30.2 dB (master 33.7 and 33.8 dB, DATA 60,517 and 61,232 symbols after its own probe), over the first 2,000 DATA symbols 24.4 and 25.1 dB (master 25.4 and 25.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
+| master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable, SNR 22 dB at both ends over the first 2,000 DATA symbols and over the run | 40 of 40 points at 0 ppm and 16 of 16 on c1000 at +100 and -100 ppm; lowest master figure over the first 2,000 DATA symbols 24.2 dB; no gate ran out | `make test` (lines `sweep2_0` to `sweep2_7`) |
+| RTL line and branch coverage over both testbenches (every single-instance line, the start orders and `link2` on c1000 at +100 ppm) | at least 90% each | 98.2% of lines (1,084 of 1,104), 94.5% of branches (635 of 672), every plan cover point hit | `make coverage` |
 | formal proofs | every one passes | 9 of 9 tasks, and the bound properties hold in the simulated run | `make formal` |
 | layout of the whole design (37,247 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 47,961 cells, 801,820 um2, 61.7% of a 1,386,020 um2 die | `make pnr` |
 | setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.29 ns slow, +4.36 ns fast | `make pnr` |
