@@ -80,8 +80,9 @@ Each figure was measured in this tree by the make target beside it, with the
 register defaults unless the test sets a field. The cable models are those of
 `dv/tests/cases`. Failing items are in `doc/known_issues.rst`.
 
-Release 1.0 is not declared yet. Every feature is built and every target of the
-requirements is met, but two listed items are open: `probe_init` on the line
+Release 1.0 is not declared yet. Every feature is built, and every target of the
+requirements is met except the 55 dB after LMS on the open line, which needs a far
+end that the open line has none of and is listed. Two listed items are open: `probe_init` on the line
 without echo fails its own check on the echo tail's LMS noise (seeds 7 and 11),
 and `make eq` gave no answer within its budget on the tree with the tail.
 
