@@ -217,21 +217,14 @@ Weaknesses
 - No test makes two 9-cycle slots in a row. A slot is 9 cycles long when a phase
   step moves a strobe across a clock edge, which a step of 1/64 symbol does once
   in six or seven steps, and at most one step is issued per slot.
-- A CI run takes 23.8 minutes and 169 processor-minutes on eight cores of an
-  otherwise idle machine (``.ci/run`` on a clean clone of this tree). The proofs run
-  alone first (1.7 minutes), because their time limit is wall time and the lane
-  proofs ran out of it twice when they shared the cores. The suite (19.8 minutes),
-  coverage (16.5) and the unit tests with the mutants (21.7) then run side by side.
-  Each run writes its stage times to ``build/ci/times.txt``. That run predates the
-  link lines in the coverage run. They add about two thirds to its test time (1,438
-  seconds against 2,250 for the single-instance lines in one run of ``make -j2
-  coverage JOBS=3``), and a second build runs beside the first. A CI run with them
-  has not been timed.
-- ``hek_ectail`` has no rows in the mutant table. The 30 rows were drawn before the
-  unit existed, and the drawing script adds rows only to bring each kind back to
-  15, so the unit's share needs a draw that adds rows for a new unit. Its
-  arithmetic is checked by the EC unit testbench, against a model of its own,
-  and bit-exact against the reference model at the top level.
+- CI time with the echo tail, the MSE gate and the link lines in coverage is near
+  its half hour and was not measured whole. In the last ``.ci/run`` on a clean
+  clone, with other jobs on the machine, the proofs took 2.8 minutes alone, and
+  then the suite took 27.1 minutes and coverage 27.6 minutes side by side. Its
+  mutant stage stopped at the register unit testbench, which was fixed after that
+  run, and the unit tests and mutants were then run on their own (``make -j5
+  unit`` and ``make mutants``). Each run writes its stage times to
+  ``build/ci/times.txt``.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish.
