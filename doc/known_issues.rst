@@ -217,14 +217,11 @@ Weaknesses
 - No test makes two 9-cycle slots in a row. A slot is 9 cycles long when a phase
   step moves a strobe across a clock edge, which a step of 1/64 symbol does once
   in six or seven steps, and at most one step is issued per slot.
-- CI time with the echo tail, the MSE gate and the link lines in coverage is near
-  its half hour and was not measured whole. In the last ``.ci/run`` on a clean
-  clone, with other jobs on the machine, the proofs took 2.8 minutes alone, and
-  then the suite took 27.1 minutes and coverage 27.6 minutes side by side. Its
-  mutant stage stopped at the register unit testbench, which was fixed after that
-  run, and the unit tests and mutants were then run on their own (``make -j5
-  unit`` and ``make mutants``). Each run writes its stage times to
-  ``build/ci/times.txt``.
+- A CI run takes 30.3 minutes on eight cores of an otherwise idle machine
+  (``.ci/run`` on a clean clone of this tree), just over the half hour aimed at.
+  The proofs run alone first (2.6 minutes), then the suite (25.9), coverage (26.0)
+  and the unit tests with the mutants (27.1) run side by side. Each run writes its
+  stage times to ``build/ci/times.txt``.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish.
