@@ -1766,12 +1766,8 @@ static void test_gears(int role) {
 /* A line whose unit main tap already gives a low mse: DATA against our good-symbol count,
    which without the hold term would have reached DATA earlier. The AGC code is fixed at
    19, which puts this far end near the slicer levels. */
-static void test_data_hold(int role) {
-  const long long hold = role == 0 ? 8192 : 1024;
-  long long mc;
-  long long data;
-  long long unheld;
-
+/* line and settings shared by the equalizer hold and MSE gate checks */
+static void equalizer_line_setup(int role) {
   start_over();
   offset = 1.0;
   echo[0] = 100.0;
@@ -1783,6 +1779,15 @@ static void test_data_hold(int role) {
   write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
   write_reg(HEK_AGC, 0x012C0013u);
   write_reg(PEER_ADDR, 0x00204001u);
+}
+
+static void test_data_hold(int role) {
+  const long long hold = role == 0 ? 8192 : 1024;
+  long long mc;
+  long long data;
+  long long unheld;
+
+  equalizer_line_setup(role);
   /* With PN_SEED 0x7FFF this master's mse is below DATA_THR long before its
      hold ends, which the check of the hold term needs. With 0x0089 it is not. */
   write_reg(HEK_PN_SEED, 0x7FFFu);
@@ -1828,17 +1833,7 @@ static long long converge_again(int role) {
 }
 
 static long long gate_converging(int role, unsigned data_gate, unsigned converge, unsigned retries) {
-  start_over();
-  offset = 1.0;
-  echo[0] = 100.0;
-  noise = 2.0;
-  far_amplitude = 100.0;
-  run(40);
-  write_reg(HEK_QUIET, 0x40010010u);
-  write_reg(HEK_RESID, 0x0070FFFFu);
-  write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
-  write_reg(HEK_AGC, 0x012C0013u);
-  write_reg(PEER_ADDR, 0x00204001u);
+  equalizer_line_setup(role);
   write_reg(HEK_CONVERGE, converge);
   write_reg(GATE_ADDR, data_gate);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (retries << HEK_TRAIN_RETRIES_SHIFT));
