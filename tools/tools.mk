@@ -85,13 +85,21 @@ pnr: synth
 	  || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
 	python3 syn/check_layout.py $(FLOW_REPORTS) $(FLOW_LOGS) $(PNR_DIR)/layout.rpt
 
-# Equivalence of the routed netlist with the RTL. The reference is written
-# flat from the sources, and the keys that the hints of synthesis ask for are
-# added to the job. An x in the reference (a unique case with no match) makes
-# the job read it as don't-care.
+# Equivalence of the routed netlist with the RTL, in two jobs that chain through
+# the netlist of the last synthesis, which the layout read (1_2_yosys.v).
+# - synth: the RTL against that netlist, guided by the stages of synthesis. The
+#   reference is written flat from the sources, and the keys that the hints ask
+#   for are added to the job. An x in the reference (a unique case with no match)
+#   makes the job read it as don't-care.
+# - layout: that netlist against the routed one, register by register (mode
+#   strict). The layout's timing repair rebuilds cones of logic, which the stages
+#   of synthesis do not foresee, so the routed netlist is never compared with the
+#   RTL directly.
+# Both must pass. Each job has its own budget of EQ_WALL_S.
 EQ_DIR ?= $(BUILD)/eq
-EQ_WALL_S ?= 3600
+EQ_WALL_S ?= 1200
 EQ_THREADS ?= 2
+EQ_JOBS := synth layout
 
 .PHONY: layout-current eq gls gls-routed
 # The last layout must be of the last synthesis, and that of the current RTL
@@ -106,12 +114,12 @@ layout-current: check-units
 
 eq: layout-current
 	rm -rf $(EQ_DIR)
-	@mkdir -p $(EQ_DIR)/in
-	gatesyn ref --top $(TOP) --lib $(SLOW_LIB) -o $(EQ_DIR)/in/ref.v \
-	  --findings $(EQ_DIR)/in/ref.findings $(RTL_FILES) > $(EQ_DIR)/ref.log 2>&1 \
+	@mkdir -p $(addsuffix /in,$(addprefix $(EQ_DIR)/,$(EQ_JOBS)))
+	gatesyn ref --top $(TOP) --lib $(SLOW_LIB) -o $(EQ_DIR)/synth/in/ref.v \
+	  --findings $(EQ_DIR)/synth/in/ref.findings $(RTL_FILES) > $(EQ_DIR)/ref.log 2>&1 \
 	  || { tail -n 20 $(EQ_DIR)/ref.log; exit 1; }
-	cp $(FLOW_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
-	cp -r $(SYNTH_DIR)/hints $(EQ_DIR)/in/hints
+	cp $(FLOW_RESULTS)/1_2_yosys.v $(EQ_DIR)/synth/in/net.v
+	cp -r $(SYNTH_DIR)/hints $(EQ_DIR)/synth/in/hints
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
@@ -122,15 +130,34 @@ eq: layout-current
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/hints']"; \
-	  sed -n 's/^# the job needs //p' $(EQ_DIR)/in/hints/hints.lec; \
-	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/in/ref.findings; \
+	  sed -n 's/^# the job needs //p' $(EQ_DIR)/synth/in/hints/hints.lec; \
+	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/synth/in/ref.findings; \
 	  then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
 	  echo "budget_wall_s: $(EQ_WALL_S)"; \
 	  echo "threads: $(EQ_THREADS)"; \
 	  echo "report_json: report.json"; \
-	} > $(EQ_DIR)/job.yaml
-	cd $(EQ_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; \
-	  status=$$?; tail -n 5 eqcheck.log; echo "eqcheck exit $$status"; exit $$status
+	} > $(EQ_DIR)/synth/job.yaml
+	cp $(FLOW_RESULTS)/1_2_yosys.v $(EQ_DIR)/layout/in/synth.v
+	cp $(FLOW_RESULTS)/6_final.v $(EQ_DIR)/layout/in/net.v
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/synth.v']"; \
+	  echo "  - ['in/net.v']"; \
+	  echo "verilog_design1_top: '$(TOP)'"; \
+	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "liberty_files: ['$(SLOW_LIB)']"; \
+	  echo "mode: strict"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "report_json: report.json"; \
+	} > $(EQ_DIR)/layout/job.yaml
+	@status=0; for job in $(EQ_JOBS); do \
+	  start=$$(date +%s); \
+	  (cd $(EQ_DIR)/$$job && eqcheck --config job.yaml > eqcheck.log 2>&1); code=$$?; \
+	  tail -n 5 $(EQ_DIR)/$$job/eqcheck.log; \
+	  echo "eq $$job: eqcheck exit $$code after $$(( $$(date +%s) - start )) s"; \
+	  test $$code -eq 0 || status=1; \
+	done; exit $$status
 
 # Gate-level runs of the synthesized netlist with the kit's cell models, timing
 # checks off: the reset check from X, then one top-level test through a wrapper
