@@ -25,13 +25,6 @@ and reports them without failing.
        on the far end's signal alone there. Seed 13 loses 0.25 dB. The 0.5 dB
        rule is stated for ERLE, which this line does not have, so the test holds
        the error power to it instead.
-   * - ``make eq`` on the routed netlist of the tree with the echo tail
-     - Equivalence checking of the routed netlist against the RTL ended without an
-       answer after its budget of 3,600 s: 147 compare points were not decided,
-       and 1,090 registers, most of them clock gates of ``hek_dfe``, were left
-       without a partner. The tree before the tail was proved equivalent in about a
-       minute. The tail's logic was not split out for a check of its own, which is
-       the next step.
    * - 55 dB after 50,000 symbols of LMS on c1000_open
      - The target is stated with the far end transmitting, and the open line has
        none (its table's far-end response is zero). ``probe_init`` takes the figure

@@ -66,7 +66,7 @@ The interface specification is `doc/interface.rst`, the register header
 | `make coverage` | the suite on coverage builds of both testbenches (the link testbench's start orders and one `link2` line), at least 90% of RTL lines and branches, and the plan's cover points |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, then their properties in one simulated test |
 | `make pnr` | synthesis, then layout of the whole design for IHP SG13G2 and its sign-off check (not in CI) |
-| `make eq` | equivalence of the routed netlist with the RTL (not in CI) |
+| `make eq` | equivalence of the routed netlist with the RTL, through the synthesized netlist (not in CI) |
 | `make gls` | the synthesized netlist from X through reset, and one top-level test on it (not in CI) |
 | `make twin-tail`, `make twin-master`, `make twin-timing` | studies on the double-precision twin: echo tail, master-mode phase sweep, timing detectors |
 
@@ -82,9 +82,8 @@ register defaults unless the test sets a field. The cable models are those of
 
 Release 1.0 is not declared yet. Every feature is built, and every target of the
 requirements is met except the 55 dB after LMS on the open line, which needs a far
-end that the open line has none of and is listed. Two listed items are open: `probe_init` on the line
-without echo fails its own check on the echo tail's LMS noise (seeds 7 and 11),
-and `make eq` gave no answer within its budget on the tree with the tail.
+end that the open line has none of and is listed. One listed item is open: `probe_init` on the line
+without echo fails its own check on the echo tail's LMS noise (seeds 7 and 11).
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -107,7 +106,7 @@ and `make eq` gave no answer within its budget on the tree with the tail.
 | setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.29 ns slow, +4.36 ns fast | `make pnr` |
 | hold slack after layout | not negative at the slow and fast corners | +0.18 ns slow, +0.09 ns fast | `make pnr` |
 | hold buffers in the layout | no target, reported | 5,888 cells, 43,504 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 on the design before the echo tail when the 0.2 ns of setup also applied to hold) | `make pnr` |
-| routed netlist against the RTL | equivalent | not decided: 147 compare points open after the 3,600 s budget, on the tree with the echo tail (equivalent on the tree before it), listed in the known issues | `make eq` |
+| routed netlist against the RTL | equivalent | equivalent, proved in two steps that meet at the synthesized netlist: that netlist against the RTL (58 s), then the routed netlist against it register by register (6 s) | `make eq` |
 | synthesized netlist from X through reset | every output known | 0 errors in 22,019 cycles | `make gls` |
 | synthesized netlist, one top-level test | passes | `reset_apb` (c_noecho, seed 1) passed | `make gls` |
 
