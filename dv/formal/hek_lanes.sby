@@ -7,7 +7,8 @@ mode prove
 depth 2
 
 [engines]
-smtbmc bitwuzla
+banks: smtbmc bitwuzla
+tails: smtbmc yices
 
 [script]
 banks: read_slang -D FORMAL -D SYNTHESIS -I rtl -I dv/formal rtl/hek_pkg.sv rtl/hek_ec_pkg.sv rtl/hek_lanes.sv dv/formal/hek_lanes_props.sv --top hek_lanes

@@ -147,13 +147,17 @@ module hek_lanes_props
     end
   end
 
+  // The two lane tasks prove disjoint groups and run side by side. The tail group
+  // needs no bank property to close, and leaving those out keeps the past copy of
+  // every bank out of its model.
+`ifdef HEK_FORMAL_TAIL
+  f_tail_exact :
+  assert property (@(posedge clk_i) !started_q || !shift_past_q || tail_exact[0]);
+`else
   f_bank_held :
   assert property (@(posedge clk_i) !started_q || shift_past_q || &bank_held);
   f_one_write :
   assert property (@(posedge clk_i) !started_q || !shift_past_q || &bank_shifted);
-`ifdef HEK_FORMAL_TAIL
-  f_tail_exact :
-  assert property (@(posedge clk_i) !started_q || !shift_past_q || tail_exact[0]);
 `endif
 `else
   p_bank_held :
