@@ -402,6 +402,9 @@ module hek_probe_props
 `endif
   end
 
+  // The transmit task proves this group. The phase and BACKOFF tasks close without
+  // it, so they leave it out rather than prove it again.
+`ifndef HEK_FORMAL_PHASES
   // PCS requests and DAC symbols
   f_req_in_pcs_phase :
   assert property (@(posedge clk_i) !rst_ni || !pcs_tx_req_o || pcs_phase_q);
@@ -440,6 +443,7 @@ module hek_probe_props
   assert property (@(posedge clk_i) !rst_ni || probe_in_time);
   f_correlate_last_slot :
   assert property (@(posedge clk_i) !rst_ni || correlate_in_time);
+`endif
 
 `ifdef HEK_FORMAL_PHASES
 `ifdef HEK_FORMAL_BACKOFF
