@@ -229,8 +229,9 @@ Weaknesses
   helpers, which could be shared.
 - The equalizer checks of ``make model-test`` repeat the same start-up sequence of
   register writes, which could be one function.
-- The lane tail proof checks lane 0 of 24, and the two lane proofs take 80 to 110
-  seconds each, over the one minute aimed at.
+- The lane tail proof checks lane 0 of 24. Run alone with yices, the tail proof
+  of lanes 0 to 3 in one assertion had not ended after 150 seconds, and that of
+  all 24 lanes after 240, so the task stays at one lane.
 - The phase of the far end printed by ``link2`` is taken at the end of the test,
   after a failing end has left DATA, so for a failing run it can be stale.
 - The cause cover points of ``dv/cov/hek_cover.sv`` count every phase change while

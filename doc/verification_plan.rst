@@ -511,9 +511,11 @@ Formal proofs
 test (``startup_master`` on ``c_noecho``) in the simulator named in
 ``tools/README.rst`` with every property file bound in. A task passes only when
 SymbiYosys ends in PASS. A failed or undecided proof, a time-out (180 s a task) or
-a missing tool or solver fails the target. With ``JOBS=3`` on a machine shared
-with other builds, the whole target took 2:29, of which the two lane proofs took
-109 and 132 seconds and the BACKOFF proof 59 seconds.
+a missing tool or solver fails the target. On eight cores that other builds kept
+at a load average of 10 to 12, ``make formal JOBS=8`` took 68 seconds with the
+simulated test. Its longest task was ``hek_probe_backoff`` at 51 seconds, and no
+other task took more than 34. Run one at a time (``make formal JOBS=1``, 100
+seconds in all), the tasks took 2 to 15 seconds each and BACKOFF 32.
 
 Each property file in ``dv/formal`` is bound to its unit and holds every property
 twice: as a clocked ``assert property`` of one expression for the proof, because
@@ -521,6 +523,12 @@ the proof's reader takes no sequences, and as concurrent SVA for simulation. The
 coverage builds bind the same files, so the concurrent forms are checked in every
 test of the coverage run as well. Where a unit relies on another unit's behaviour, its
 proof assumes it, and the other unit's proof asserts the same thing.
+
+Each property is proved in one task only, so that a task does not spend its time on
+another task's properties. The transmit and slot timing group of ``hek_probe`` is
+proved by ``hek_probe_transmit``, which assumes less than the phase and BACKOFF
+tasks, and the bank group of ``hek_lanes`` by ``hek_lanes_banks``. The tasks that
+leave a group out still close at their own depth without it.
 
 .. list-table:: Proofs of ``make formal``
    :header-rows: 1
@@ -581,7 +589,8 @@ proof assumes it, and the other unit's proof asserts the same thing.
    * - ``hek_lanes_banks``
      - A bank that does not shift keeps its eight words, and a bank that shifts
        moves words 1 to 7 down unchanged, so one word is written per cycle, at the
-       tail.
+       tail. This task uses the bitwuzla solver, because yices needed close to
+       three minutes for it run alone.
      - 24 lanes, induction depth 2
    * - ``hek_lanes_tails``
      - The tail written by the first, add and load operations equals the saturated
