@@ -227,8 +227,6 @@ Weaknesses
   finish.
 - The DFE and timing unit testbenches repeat the same checking and random number
   helpers, which could be shared.
-- The equalizer checks of ``make model-test`` repeat the same start-up sequence of
-  register writes, which could be one function.
 - The lane tail proof checks lane 0 of 24, and the two lane proofs take 80 to 110
   seconds each, over the one minute aimed at.
 - The phase of the far end printed by ``link2`` is taken at the end of the test,

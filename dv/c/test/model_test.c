@@ -734,19 +734,45 @@ static void test_backoff_violation(void) {
         events[2], hek_model_phase(), phase_start[1] - backoff_slot);
 }
 
-/* equalizer input and the first symbols, before any update lands */
-static void test_equalizer_start(void) {
-  int i;
-  int bad = 0;
+/* The line and settings of the equalizer checks, up to START: an offset of one LSB and
+   one echo tap, with the far end off until the check turns it on. A far-end amplitude,
+   timing or gear value of 0 leaves the value that start_over() or reset gives. */
+struct eq_setup {
+  int role;
+  int main_tap;
+  double noise;
+  double far_amplitude;
+  int open_check; /* RESID_THR at its top, for a residual check with the far end on */
+  unsigned agc;
+  unsigned timing;
+  unsigned ffe_gears;
+  unsigned dfe_gears;
+};
+
+static void equalizer_setup(const struct eq_setup *setup) {
   start_over();
   offset = 1.0;
   echo[0] = 100.0;
+  noise = setup->noise;
+  if (setup->far_amplitude != 0.0) far_amplitude = setup->far_amplitude;
   run(40);
   write_reg(HEK_QUIET, 0x40010010u);
-  write_reg(HEK_RESID, 0x0070FFFFu);
-  write_reg(HEK_CTRL, 0x00002100u); /* main tap 2: this far end peaks on phase 1 */
-  write_reg(HEK_AGC, 0x012C4010u);
+  if (setup->open_check) write_reg(HEK_RESID, 0x0070FFFFu);
+  if (setup->timing != 0) write_reg(HEK_TIMING, setup->timing);
+  write_reg(HEK_CTRL, ((unsigned)setup->main_tap << 12) | 0x100u | (unsigned)setup->role);
+  write_reg(HEK_AGC, setup->agc);
+  if (setup->ffe_gears != 0) write_reg(HEK_FFE_GEAR, setup->ffe_gears);
+  if (setup->dfe_gears != 0) write_reg(HEK_DFE_GEAR, setup->dfe_gears);
   write_reg(PEER_ADDR, 0x00204001u);
+}
+
+/* equalizer input and the first symbols, before any update lands */
+static void test_equalizer_start(void) {
+  /* main tap 2: this far end peaks on phase 1 */
+  const struct eq_setup setup = {.main_tap = 2, .open_check = 1, .agc = 0x012C4010u};
+  int i;
+  int bad = 0;
+  equalizer_setup(&setup);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   run_until_phase(4, 4000000);
   far_on = 1;
@@ -1155,6 +1181,8 @@ static void test_timing_loop(int role) {
   };
   static const struct loop_setting retrain[] = {{0, 0x0602u, 0, 0.5}};
   const int plans = (int)(sizeof(plan) / sizeof(plan[0]));
+  const struct eq_setup setup = {
+      .role = role, .main_tap = 2, .open_check = 1, .agc = 0x012C4010u, .timing = plan[0].timing};
   const long long manual = 2700;
   const long long last = 6700;
   long long mc;
@@ -1164,16 +1192,7 @@ static void test_timing_loop(int role) {
   long long later = 0;
   int held_ok;
 
-  start_over();
-  offset = 1.0;
-  echo[0] = 100.0;
-  run(40);
-  write_reg(HEK_QUIET, 0x40010010u);
-  write_reg(HEK_RESID, 0x0070FFFFu);
-  write_reg(HEK_TIMING, plan[0].timing);
-  write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
-  write_reg(HEK_AGC, 0x012C4010u);
-  write_reg(PEER_ADDR, 0x00204001u);
+  equalizer_setup(&setup);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   if (role == 1) stand_in_probe();
   run_until_phase(4, 4000000);
@@ -1492,17 +1511,13 @@ static void test_main_tap(int main_tap, int role) {
   int missing = 0;
   int bad = 0;
   const long long hold = role == 0 ? 8192 : 1024;
+  const struct eq_setup setup = {.role = role,
+                                 .main_tap = main_tap,
+                                 .far_amplitude = 100.0,
+                                 .open_check = 1,
+                                 .agc = 0x012C4010u};
 
-  start_over();
-  offset = 1.0;
-  echo[0] = 100.0;
-  far_amplitude = 100.0;
-  run(40);
-  write_reg(HEK_QUIET, 0x40010010u);
-  write_reg(HEK_RESID, 0x0070FFFFu);
-  write_reg(HEK_CTRL, ((unsigned)main_tap << 12) | 0x100u | (unsigned)role);
-  write_reg(HEK_AGC, 0x012C4010u);
-  write_reg(PEER_ADDR, 0x00204001u);
+  equalizer_setup(&setup);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   if (role == 1) stand_in_probe();
   run_until_phase(role == 1 ? 4 : 9, 4000000);
@@ -1606,16 +1621,9 @@ static int words_match(const int *a, const int *b, int count) {
 
 /* a master in CONVERGE with the far end on, returning m_c */
 static long long master_converging(void) {
-  start_over();
-  offset = 1.0;
-  echo[0] = 100.0;
-  noise = 2.0;
-  far_amplitude = 100.0;
-  run(40);
-  write_reg(HEK_QUIET, 0x40010010u);
-  write_reg(HEK_CTRL, 0x00002100u);
-  write_reg(HEK_AGC, 0x012C4010u);
-  write_reg(PEER_ADDR, 0x00204001u);
+  const struct eq_setup setup = {
+      .main_tap = 2, .noise = 2.0, .far_amplitude = 100.0, .agc = 0x012C4010u};
+  equalizer_setup(&setup);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   run_until_phase(9, 4000000);
   far_on = 2;
@@ -1687,6 +1695,14 @@ static void test_gears(int role) {
   const long long hold = role == 0 ? 8192 : 1024;
   const long long gear_start = role == 0 ? MASTER_GEAR_START : 0;
   const long long last = gear_start + 4096 + 512 + 16;
+  const struct eq_setup setup = {.role = role,
+                                 .main_tap = 2,
+                                 .noise = 2.0,
+                                 .far_amplitude = 100.0,
+                                 .open_check = 1,
+                                 .agc = 0x012C4010u,
+                                 .ffe_gears = ffe_gears,
+                                 .dfe_gears = dfe_gears};
   struct eq_words before;
   struct eq_words after;
   int f[16];
@@ -1697,19 +1713,7 @@ static void test_gears(int role) {
   long long mc;
   long long s;
 
-  start_over();
-  offset = 1.0;
-  echo[0] = 100.0;
-  noise = 2.0;
-  far_amplitude = 100.0;
-  run(40);
-  write_reg(HEK_QUIET, 0x40010010u);
-  write_reg(HEK_RESID, 0x0070FFFFu);
-  write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
-  write_reg(HEK_AGC, 0x012C4010u);
-  write_reg(HEK_FFE_GEAR, ffe_gears);
-  write_reg(HEK_DFE_GEAR, dfe_gears);
-  write_reg(PEER_ADDR, 0x00204001u);
+  equalizer_setup(&setup);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   if (role == 1) stand_in_probe();
   run_until_phase(4, 4000000);
@@ -1763,24 +1767,20 @@ static void test_gears(int role) {
          role, hold, last);
 }
 
-/* A line whose unit main tap already gives a low mse: DATA against our good-symbol count,
-   which without the hold term would have reached DATA earlier. The AGC code is fixed at
-   19, which puts this far end near the slicer levels. */
-/* line and settings shared by the equalizer hold and MSE gate checks */
+/* line and settings shared by the equalizer hold and MSE gate checks. The AGC code is
+   fixed at 19, which puts this far end near the slicer levels. */
 static void equalizer_line_setup(int role) {
-  start_over();
-  offset = 1.0;
-  echo[0] = 100.0;
-  noise = 2.0;
-  far_amplitude = 100.0;
-  run(40);
-  write_reg(HEK_QUIET, 0x40010010u);
-  write_reg(HEK_RESID, 0x0070FFFFu);
-  write_reg(HEK_CTRL, 0x00002100u | (unsigned)role);
-  write_reg(HEK_AGC, 0x012C0013u);
-  write_reg(PEER_ADDR, 0x00204001u);
+  const struct eq_setup setup = {.role = role,
+                                 .main_tap = 2,
+                                 .noise = 2.0,
+                                 .far_amplitude = 100.0,
+                                 .open_check = 1,
+                                 .agc = 0x012C0013u};
+  equalizer_setup(&setup);
 }
 
+/* A line whose unit main tap already gives a low mse: DATA against our good-symbol count,
+   which without the hold term would have reached DATA earlier. */
 static void test_data_hold(int role) {
   const long long hold = role == 0 ? 8192 : 1024;
   long long mc;
