@@ -126,8 +126,7 @@ Weaknesses
   ``GATE_WINDOWS`` during a wait, and ``GATE_EXPIRED`` being kept or cleared by
   them are checked on the model alone (``make model-test``). Against the RTL, the
   top level runs the bound (``gate_bound`` and ``gate_bound_max``) and the timeout
-  held off during a wait (``gate_timeout``), each on one seed. ``dv/cov/hek_cover.sv`` has no cover point
-  for the gate yet.
+  held off during a wait (``gate_timeout``), each on one seed.
 - The gate checks of ``make model-test`` count DATA entry with code written from
   the same reading of the specification as the model.
 - A far end that falls silent while the MSE gate waits lets the gate pass: with
@@ -179,6 +178,10 @@ Weaknesses
   57.09 dB (0.46 dB) and 56.67 against 57.08 dB (0.41 dB) without the tail, on
   the same line (``make test TEST=probe_init CABLE=c_tail SEED=7``). The other
   cables and seeds lose at most 0.32 dB, and the initial figures at most 0.07 dB.
+- The cover points of the MSE gate count good symbols from ``eq_status`` of
+  ``hek_top``, which the specification does not name among its probe points, and
+  apply the equalizer hold themselves. ``c_gate_passed_late`` asks for 256 symbols
+  of waiting, a little more than the one window end that the bound counts.
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.
@@ -193,8 +196,7 @@ Weaknesses
 - Line and branch coverage hardly tells the link tests apart from the
   single-instance ones. They added 4 lines, 6 branch arms and one unit cover
   point, because the single-instance tests run the same statements with smaller
-  counts (HOLD ends after 2 loud blocks there). No plan cover point marks HOLD's
-  full count of 548.
+  counts (HOLD ends after 2 loud blocks there).
 - The single-instance tests end HOLD after two loud blocks of the channel's
   far-end source (``PEER_BLOCKS`` = 2). The full count of 548 runs only in the link
   testbench.

@@ -457,13 +457,59 @@ The plan cover points are in ``dv/cov/hek_cover.sv``, bound into ``hek_top``:
 - a timing step in CONVERGE or DATA and a manual step,
 - readback of each bank and a readback request in DATA,
 - DATA reached in master and in slave mode, the PCS code 2'b10, an APB access in
-  the first cycle after reset and an error response.
+  the first cycle after reset and an error response,
+- HOLD ended by the full count of loud blocks,
+- a wait of the MSE gate, a pass after a long wait, a bound that runs out and the
+  CONVERGE timeout held off by a wait.
 
 Most points are reached on the way by the tests above. Three need tests of their
 own. ``train_commands`` hits START and STOP in one write (``c_start_and_stop``) and
 a command written over a pending one (``c_command_replaced``). The TIMEOUT cause
 (``c_cause_timeout``) is hit by ``hold_timeout`` in HOLD and by
 ``converge_timeout`` in CONVERGE.
+
+``c_hold_full_count``, ``c_gate_expired`` and ``c_gate_holds_timeout`` need the
+link testbench, because the single-instance tests end HOLD after two loud blocks
+and only the link testbench's gate tests write ``HEK_DATA_GATE``. The gate points
+follow the wait from the block's own status of each equalizer symbol
+(``eq_status`` in ``hek_top``). They count good CONVERGE symbols in a row from the
+end of the equalizer hold, and m0 is the symbol at which the count reaches
+2^``HOLD_EXP``.
+
+.. list-table:: Cover points of HOLD and the MSE gate
+   :header-rows: 1
+
+   * - point
+     - hit when
+     - reached by
+   * - ``c_hold_full_count``
+     - HOLD ends in CONVERGE after at least 64 * 547 slots, with ``PEER_BLOCKS``
+       at 548 throughout
+     - ``order_together`` and the gate tests
+   * - ``c_gate_wait``
+     - symbol m0 + 3 is a good CONVERGE symbol, so the wait did not end at m0
+     - ``link_loss``, ``link`` on c1000 at +100 ppm, ``order_together`` and the
+       gate tests
+   * - ``c_gate_passed_late``
+     - DATA is entered with ``GATE_EXPIRED`` clear and a count of at least
+       2^``HOLD_EXP`` + 258, so at least 256 symbols, and with them one window
+       end, lie between m0 and the symbol that passed the gate
+     - ``link`` on c1000 at +100 ppm and ``order_together`` (both ends)
+   * - ``c_gate_expired``
+     - DATA is entered with ``GATE_EXPIRED`` set
+     - ``gate_bound`` and ``gate_bound_max``
+   * - ``c_gate_holds_timeout``
+     - CONVERGE is still running two slots after ``CONV_TIMEOUT`` * 1,024 slots
+     - ``gate_timeout`` and ``gate_bound_max``
+
+The last column gives the runs in which we saw a point hit, one by one on the
+coverage build or on a copy of it. In ``gate_bound``, ``c_gate_wait`` and
+``c_gate_expired`` counted 2 (one at each end), and ``c_gate_holds_timeout``
+counted 2 in ``gate_bound_max``, 1 in ``gate_timeout`` and 0 in
+``converge_timeout``, whose CONVERGE times out without a wait. A copy of the cover
+module that printed its m0 put it on the symbol that the model gives as the start
+of the wait, at both ends of ``gate_bound``, and showed ``link`` on c1000 at +100
+ppm passing the gate 1,977 symbols after m0.
 
 The units' own ``HEK_COVER`` points are reported beside them but do not fail the
 target.

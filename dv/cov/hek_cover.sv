@@ -15,9 +15,11 @@ module hek_cover
     input logic                             pslverr_o,
     input logic                             pi_step_o,
     input logic                             pcs_rx_valid_o,
+    input hek_cfg_t                         cfg,
     input hek_cmd_t                         cmd,
     input hek_slot_t                        slot,
     input hek_ctl_t                         ctl,
+    input hek_eq_status_t                   eq_status,
     input hek_train_status_t                train_status,
     input hek_irq_t                         probe_events,
     input hek_ec_status_t                   ec_status,
@@ -28,6 +30,11 @@ module hek_cover
 );
 
   localparam logic [7:0] LastFourTaps = 8'(NumEcTaps - 4);
+  localparam int unsigned CountWidth = 20;
+  localparam logic [9:0] PeerBlocksFull = CfgReset.peer_blocks;
+  localparam logic [CountWidth-1:0] HoldFullSlots = CountWidth'(
+      EnergyBlockPairs * (int'(PeerBlocksFull) - 1)
+  );
 
   hek_phase_e phase;
   hek_phase_e last_phase_q;
@@ -39,6 +46,19 @@ module hek_cover
   logic apb_write;
   logic [7:0] address;
   hek_bank_e bank_q;
+  logic [CountWidth-1:0] phase_slots_q;
+  logic full_count_q;
+  logic [CountWidth-1:0] timeout_slots;
+  logic past_due;
+  logic converge_symbol;
+  logic past_hold;
+  logic good_symbol;
+  logic [CountWidth-1:0] symbol_age_q;
+  logic [CountWidth-1:0] good_run_q;
+  logic [CountWidth-1:0] gate_count;
+  logic data_entry;
+  logic data_entry_q;
+  logic [CountWidth-1:0] entry_run_q;
 
   assign phase = ctl.phase;
   assign slot_end = adc_strobe_i && slot.phase;
@@ -65,6 +85,64 @@ module hek_cover
   assign reset_ended = rst_ni && !rst_seen_q;
 
   assign changed = phase != last_phase_q;
+
+  // slot starts since the phase began, and whether HOLD has waited for the full count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_slots_q <= '0;
+      full_count_q  <= 1'b0;
+    end else if (changed) begin
+      phase_slots_q <= '0;
+      full_count_q  <= cfg.peer_blocks == PeerBlocksFull;
+    end else begin
+      if (slot.slot_start && phase_slots_q != '1) begin
+        phase_slots_q <= phase_slots_q + 1'b1;
+      end
+      if (cfg.peer_blocks != PeerBlocksFull) begin
+        full_count_q <= 1'b0;
+      end
+    end
+  end
+
+  // CONVERGE two slots past its timeout, which only a wait of the MSE gate allows
+  assign timeout_slots = CountWidth'({cfg.conv_timeout, 10'd0});
+  assign past_due = phase == PhConverge && !changed && phase_slots_q >= timeout_slots + 2;
+
+  // Good CONVERGE symbols in a row, counted from the equalizer status of each symbol.
+  // The hold from m_c is checked here as well, so the count does not depend on whether
+  // the status already includes it.
+  assign converge_symbol = eq_status.valid && !eq_status.data;
+  assign past_hold = symbol_age_q >= CountWidth'(eq_hold_symbols(ctl.role));
+  assign good_symbol = converge_symbol && eq_status.good && past_hold;
+  assign gate_count = CountWidth'(1) << cfg.hold_exp;
+  assign data_entry = changed && last_phase_q == PhConverge && phase == PhData;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      symbol_age_q <= '0;
+      good_run_q   <= '0;
+      data_entry_q <= 1'b0;
+      entry_run_q  <= '0;
+    end else begin
+      if (changed && phase == PhConverge) begin
+        symbol_age_q <= '0;
+        good_run_q   <= '0;
+      end else if (converge_symbol) begin
+        if (symbol_age_q != '1) begin
+          symbol_age_q <= symbol_age_q + 1'b1;
+        end
+        if (!good_symbol) begin
+          good_run_q <= '0;
+        end else if (good_run_q != '1) begin
+          good_run_q <= good_run_q + 1'b1;
+        end
+      end
+      data_entry_q <= data_entry;
+      if (data_entry) begin
+        entry_run_q <= good_run_q;
+      end
+    end
+  end
 
   // phase arcs
   `define HEK_ARC(name, from, to) \
@@ -156,6 +234,29 @@ module hek_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni) probe_events.link_up && !ctl.role);
   c_pcs_code :
   cover property (@(posedge clk_i) disable iff (!rst_ni) probe_events.tx_code);
+
+  // HOLD ends on the full count of loud blocks, which takes at least 547 blocks after
+  // the first one
+  c_hold_full_count :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      changed && last_phase_q == PhHold && phase == PhConverge && full_count_q
+      && phase_slots_q >= HoldFullSlots);
+
+  // MSE gate. Symbol m0 + 3 still in CONVERGE means that the wait did not end at m0.
+  // DATA begins at slot m + 3, when the count holds no symbol after m + 2, so a run of
+  // 2^HOLD_EXP + 258 at entry puts at least 256 symbols, and so one window end, between
+  // m0 and the symbol m that passed the gate.
+  c_gate_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      good_symbol && good_run_q == gate_count + 2);
+  c_gate_passed_late :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      data_entry_q && !train_status.gate_expired
+      && entry_run_q >= gate_count + CountWidth'(ActivityWindow + 2));
+  c_gate_expired :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) data_entry_q && train_status.gate_expired);
+  c_gate_holds_timeout :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(past_due));
 
   // echo canceller load and TDR
   c_load_latency_0 :
