@@ -233,8 +233,3 @@ Weaknesses
   seconds each, over the one minute aimed at.
 - The phase of the far end printed by ``link2`` is taken at the end of the test,
   after a failing end has left DATA, so for a failing run it can be stale.
-- The cause cover points of ``dv/cov/hek_cover.sv`` count every phase change while
-  the cause is latched, not only the failure that latched it. Their counts
-  therefore overstate the failures (``c_cause_timeout`` counts 17 in
-  ``hold_timeout`` and ``converge_timeout``, which have four timeouts between them),
-  though a hit still needs one failure with that cause.

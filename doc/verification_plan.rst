@@ -447,7 +447,8 @@ cover point waits for a test.
 
 The plan cover points are in ``dv/cov/hek_cover.sv``, bound into ``hek_top``:
 
-- every arc of the phase table, every failure cause and the end of the retries,
+- every arc of the phase table, every failure cause (once for each failure) and the
+  end of the retries,
 - a spacing violation and strobe loss in each checked phase,
 - slots of 9, 10 and 11 cycles,
 - START and STOP in one write, a command that replaces a pending one, a seed write
@@ -467,6 +468,14 @@ own. ``train_commands`` hits START and STOP in one write (``c_start_and_stop``) 
 a command written over a pending one (``c_command_replaced``). The TIMEOUT cause
 (``c_cause_timeout``) is hit by ``hold_timeout`` in HOLD and by
 ``converge_timeout`` in CONVERGE.
+
+A cause point counts the failure itself: the phase change into BACKOFF or FAIL with
+that cause, or for link loss and a spacing violation in DATA the change from DATA
+to IDLE that sets ``LINK_DOWN``. A STOP in DATA sets no ``LINK_DOWN`` and is not
+counted, even with a cause still latched from an earlier attempt. On single runs of
+the coverage build ``c_cause_timeout`` counted 2 in each of ``hold_timeout`` and
+``converge_timeout``, one for each timeout, and ``c_cause_link_loss`` 1 in
+``link_loss``.
 
 ``c_hold_full_count``, ``c_gate_expired`` and ``c_gate_holds_timeout`` need the
 link testbench, because the single-instance tests end HOLD after two loud blocks

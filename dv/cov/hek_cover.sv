@@ -46,6 +46,7 @@ module hek_cover
   logic apb_write;
   logic [7:0] address;
   hek_bank_e bank_q;
+  logic failure;
   logic [CountWidth-1:0] phase_slots_q;
   logic full_count_q;
   logic [CountWidth-1:0] timeout_slots;
@@ -85,6 +86,12 @@ module hek_cover
   assign reset_ended = rst_ni && !rst_seen_q;
 
   assign changed = phase != last_phase_q;
+
+  // A failure as it happens. Failed attempts and strobe loss enter BACKOFF or FAIL,
+  // and link loss or a spacing violation in DATA leaves for IDLE with LINK_DOWN, which
+  // a STOP in DATA does not set.
+  assign failure = changed && (phase inside {PhBackoff, PhFail}
+      || (last_phase_q == PhData && phase == PhIdle && probe_events.link_down));
 
   // slot starts since the phase began, and whether HOLD has waited for the full count
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,7 +176,7 @@ module hek_cover
   // the counts of its iterations.
   `define HEK_CAUSE(name, code) \
     name: cover property (@(posedge clk_i) disable iff (!rst_ni) \
-        changed && train_status.cause == code);
+        failure && train_status.cause == code);
   `define HEK_GLITCH(name, code) \
     name: cover property (@(posedge clk_i) disable iff (!rst_ni) \
         probe_events.strobe_err && phase == code);
