@@ -188,8 +188,10 @@ Weaknesses
 - ``make test`` runs in Verilator. The same testbench builds in the simulator, whose
   name and ``SIM`` value are given in ``tools/README.rst``, and it was run there for
   single tests only.
-- The coverage run takes 10 of the 71 link testbench lines (every start-order test
-  and ``link2`` on c1000 at +100 ppm) to keep CI near half an hour. The other
+- The coverage run takes 11 of the 71 link testbench lines (every start-order test,
+  ``link2`` on c1000 at +100 ppm and ``gate_bound_max``) to keep CI near half an
+  hour. ``gate_bound_max`` adds about 335 seconds of test time to the coverage run,
+  which the CI time below does not include yet. The other
   ``link2`` lines, the lone-end tests and three sweep points reached nothing more
   when they were run on the coverage build, but the other 53 sweep points were not
   run there.

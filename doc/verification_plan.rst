@@ -409,8 +409,14 @@ since they still run most of their test. Of the link testbench, the run takes
 every start-order test and ``link2`` on c1000 at +100 ppm. These are the tests in
 which HOLD waits for the full 548 loud blocks of a real slave's probe, a slave arms
 on a master's probe rather than on the channel's stand-in, and a retrain starts
-from either end. We ran every link line except the sweep, and three sweep points,
-one by one on the coverage build and compared each with the single-instance data.
+from either end. The run also takes ``gate_bound_max``, the one line in which an
+MSE gate's bound runs out and a wait holds off the CONVERGE timeout.
+``gate_bound`` and ``gate_timeout`` reach one of the two each. Run side by side on
+the binaries of ``make coverage-build`` (``dv/cov/run_test.sh``, on a machine
+shared with other builds), they took 187 and 184 seconds against 335 for
+``gate_bound_max``, so the one line is the smaller addition. We ran every link
+line except the sweep, and three sweep points, one by one on the coverage build
+and compared each with the single-instance data.
 The other three ``link2`` lines, ``slave_alone``, ``master_alone`` and the three
 sweep points reached no line, branch or cover point that the chosen lines missed,
 so they are left out with the rest of the sweep, whose 56 points would take more

@@ -10,12 +10,14 @@ COV_DEPS := $(RTL_F) $(RTL_SRC) $(TB_INC) $(DPI_OBJ) $(BIND_SRC) dv/formal/hek_p
   dv/cov/hek_cov_main.cpp dv/cov/hek_cov.vlt
 
 # Suite lines of the coverage run. Every line of the single-instance testbench runs,
-# and of the link testbench every start-order test and link2 on c1000 at +100 ppm.
-# Run one by one on the coverage build, the other link2 lines, slave_alone,
-# master_alone and three sweep points reached no RTL line, branch or cover point
-# that these missed, and the 56 sweep points alone would take more than twice as
-# long as the chosen lines.
-COV_LINK_LINES := ^(order_[a-z_]+ .*|link2 c1000 \+100)$$
+# and of the link testbench every start-order test, link2 on c1000 at +100 ppm and
+# gate_bound_max. Run one by one on the coverage build, the other link2 lines,
+# slave_alone, master_alone and three sweep points reached no RTL line, branch or
+# cover point that these missed, and the 56 sweep points alone would take more than
+# twice as long as the chosen lines. gate_bound_max alone lets the MSE gate both run
+# out and hold off the CONVERGE timeout, where gate_bound and gate_timeout reach one
+# of the two each and take longer together.
+COV_LINK_LINES := ^(order_[a-z_]+ .*|link2 c1000 \+100|gate_bound_max c300_stub -100)$$
 
 # Both testbenches are built with the same flags and bind files. Each hek_top
 # instance of the link testbench counts towards the same RTL lines and branches,

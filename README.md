@@ -63,7 +63,7 @@ The interface specification is `doc/interface.rst`, the register header
 | `make mutants` | the planted test bugs of `dv/mutants` |
 | `make unit` | the unit testbenches of every unit |
 | `make model-test`, `make line-test` | directed checks of the reference model, self-test of the two-ended line |
-| `make coverage` | the suite on coverage builds of both testbenches (the link testbench's start orders and one `link2` line), at least 90% of RTL lines and branches, and the plan's cover points |
+| `make coverage` | the suite on coverage builds of both testbenches (the link testbench's start orders, one `link2` line and `gate_bound_max`), at least 90% of RTL lines and branches, and the plan's cover points |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, then their properties in one simulated test |
 | `make pnr` | synthesis, then layout of the whole design for IHP SG13G2 and its sign-off check (not in CI) |
 | `make eq` | equivalence of the routed netlist with the RTL (not in CI) |
