@@ -190,8 +190,9 @@ Weaknesses
   single tests only.
 - The coverage run takes 11 of the 71 link testbench lines (every start-order test,
   ``link2`` on c1000 at +100 ppm and ``gate_bound_max``) to keep CI near half an
-  hour. ``gate_bound_max`` adds about 335 seconds of test time to the coverage run,
-  which the CI time below does not include yet. The other ``link2`` lines, the
+  hour. ``gate_bound_max`` added 192 seconds of test time to a run of ``make
+  coverage JOBS=3`` (335 seconds when run beside the other two gate tests), which
+  the CI time below does not include yet. The other ``link2`` lines, the
   lone-end tests and three sweep points reached nothing more when they were run on
   the coverage build, but the other 53 sweep points were not run there.
 - Line and branch coverage hardly tells the link tests apart from the

@@ -429,7 +429,12 @@ single-instance tests they reach 4 more lines (``hek_timing``), 6 more branch ar
 (``hek_timing``, ``hek_probe``, ``hek_ecctl`` and ``hek_rxfront``) and the unit
 cover point ``c_slave_rearmed``, because the single-instance tests already run
 the same statements with smaller counts. For example, HOLD there ends after 2 loud
-blocks instead of 548, on the same lines.
+blocks instead of 548, on the same lines. ``gate_bound_max`` reaches no line or
+branch that the other lines of the run miss, but it hits the unit cover points
+``c_gate_bound_out`` and ``c_gate_timeout_held`` of ``hek_probe``, which no other
+line of the run hits. ``gate_bound`` and ``gate_timeout``, run outside the suite on
+the coverage build, reached no line, branch or unit cover point that the run
+missed.
 
 A line counts as hit when every statement block that lists it was run, and a
 branch is one arm of an ``if``, a ``case`` or a ``?:``. The report gives the figures
@@ -441,8 +446,15 @@ JOBS=3``), of which 14.5 went to the builds. That run also had ``slave_alone`` a
 ``master_alone``, which were dropped afterwards. In it the single-instance lines
 took 2,250 seconds of test time and the chosen link lines 1,438, so the link lines
 add about two thirds to the test time. ``strobe_glitch`` on short with seed 4
-failed in that run on a one-LSB residual mismatch at cycle 1,863,980, so the
-figures below lack the rest of that test, and the target itself failed.
+failed in that run on a one-LSB residual mismatch at cycle 1,863,980, and the
+target itself failed.
+
+The figures below come from a later run of ``make coverage JOBS=3`` on a machine
+shared with other builds, with the builds already done and ``gate_bound_max`` among the link
+lines. Every test passed except the two listed known failures, and the target
+passed. The run took 2,414 seconds for 7,229 seconds of tests, 5,120 of them on the
+single-instance lines and 2,109 on the 11 link lines, of which ``gate_bound_max``
+took 192.
 
 Exclusions and cover points that are still waiting for a test are listed with their
 reason in ``dv/cov/exclusions.txt``. A line or branch may be excluded only when it
@@ -539,19 +551,22 @@ target.
      - 98.0% (193 of 197)
      - 88.6% (62 of 70)
    * - ``hek_ecctl``
-     - 99.1% (114 of 115)
-     - 90.5% (105 of 116)
+     - 99.1% (115 of 116)
+     - 91.4% (106 of 116)
+   * - ``hek_ectail``
+     - 96.6% (144 of 149)
+     - 97.1% (99 of 102)
    * - ``hek_ffe``
      - 98.4% (121 of 123)
-     - 94.2% (81 of 86)
+     - 94.3% (83 of 88)
    * - ``hek_lanes``
      - 100.0% (8 of 8)
-     - 100.0% (16 of 16)
+     - 100.0% (20 of 20)
    * - ``hek_probe``
-     - 95.9% (140 of 146)
-     - 98.2% (112 of 114)
+     - 96.1% (149 of 155)
+     - 98.4% (120 of 122)
    * - ``hek_regs``
-     - 98.9% (184 of 186)
+     - 99.0% (202 of 204)
      - 100.0% (14 of 14)
    * - ``hek_rxfront``
      - 100.0% (75 of 75)
@@ -560,10 +575,14 @@ target.
      - 100.0% (77 of 77)
      - 100.0% (54 of 54)
    * - all units
-     - 98.4% (912 of 927)
-     - 93.7% (521 of 556)
+     - 98.2% (1,084 of 1,104)
+     - 94.5% (635 of 672)
 
-Every one of the 59 plan cover points was hit.
+Every one of the 64 plan cover points was hit. The points of HOLD and the MSE gate
+counted 13 (``c_hold_full_count``), 79 (``c_gate_wait``), 53
+(``c_gate_passed_late``), 2 (``c_gate_expired``) and 2
+(``c_gate_holds_timeout``). ``c_gate_wait`` and the unit point of the same name in
+``hek_probe`` counted the same 79 waits.
 
 Formal proofs
 -------------
