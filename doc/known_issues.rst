@@ -119,8 +119,7 @@ Weaknesses
   ``GATE_WINDOWS`` during a wait, and ``GATE_EXPIRED`` being kept or cleared by
   them are checked on the model alone (``make model-test``). Against the RTL, the
   top level runs the bound (``gate_bound`` and ``gate_bound_max``) and the timeout
-  held off during a wait (``gate_timeout``), each on one seed. ``dv/cov/hek_cover.sv`` has no cover point
-  for the gate yet.
+  held off during a wait (``gate_timeout``), each on one seed.
 - The gate checks of ``make model-test`` count DATA entry with code written from
   the same reading of the specification as the model.
 - A far end that falls silent while the MSE gate waits lets the gate pass: with
@@ -172,22 +171,27 @@ Weaknesses
   57.09 dB (0.46 dB) and 56.67 against 57.08 dB (0.41 dB) without the tail, on
   the same line (``make test TEST=probe_init CABLE=c_tail SEED=7``). The other
   cables and seeds lose at most 0.32 dB, and the initial figures at most 0.07 dB.
+- The cover points of the MSE gate count good symbols from ``eq_status`` of
+  ``hek_top``, which the specification does not name among its probe points, and
+  apply the equalizer hold themselves. ``c_gate_passed_late`` asks for 256 symbols
+  of waiting, a little more than the one window end that the bound counts.
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.
 - ``make test`` runs in Verilator. The same testbench builds in the simulator, whose
   name and ``SIM`` value are given in ``tools/README.rst``, and it was run there for
   single tests only.
-- The coverage run takes 10 of the 71 link testbench lines (every start-order test
-  and ``link2`` on c1000 at +100 ppm) to keep CI near half an hour. The other
-  ``link2`` lines, the lone-end tests and three sweep points reached nothing more
-  when they were run on the coverage build, but the other 53 sweep points were not
-  run there.
+- The coverage run takes 11 of the 71 link testbench lines (every start-order test,
+  ``link2`` on c1000 at +100 ppm and ``gate_bound_max``) to keep CI near half an
+  hour. ``gate_bound_max`` added 192 seconds of test time to a run of ``make
+  coverage JOBS=3`` (335 seconds when run beside the other two gate tests), which
+  the CI time below does not include yet. The other ``link2`` lines, the
+  lone-end tests and three sweep points reached nothing more when they were run on
+  the coverage build, but the other 53 sweep points were not run there.
 - Line and branch coverage hardly tells the link tests apart from the
   single-instance ones. They added 4 lines, 6 branch arms and one unit cover
   point, because the single-instance tests run the same statements with smaller
-  counts (HOLD ends after 2 loud blocks there). No plan cover point marks HOLD's
-  full count of 548.
+  counts (HOLD ends after 2 loud blocks there).
 - The single-instance tests end HOLD after two loud blocks of the channel's
   far-end source (``PEER_BLOCKS`` = 2). The full count of 548 runs only in the link
   testbench.
@@ -220,15 +224,8 @@ Weaknesses
   finish.
 - The DFE and timing unit testbenches repeat the same checking and random number
   helpers, which could be shared.
-- The equalizer checks of ``make model-test`` repeat the same start-up sequence of
-  register writes, which could be one function.
 - The lane tail proof checks lane 0 of 24. Run alone with yices, the tail proof
   of lanes 0 to 3 in one assertion had not ended after 150 seconds, and that of
   all 24 lanes after 240, so the task stays at one lane.
 - The phase of the far end printed by ``link2`` is taken at the end of the test,
   after a failing end has left DATA, so for a failing run it can be stale.
-- The cause cover points of ``dv/cov/hek_cover.sv`` count every phase change while
-  the cause is latched, not only the failure that latched it. Their counts
-  therefore overstate the failures (``c_cause_timeout`` counts 17 in
-  ``hold_timeout`` and ``converge_timeout``, which have four timeouts between them),
-  though a hit still needs one failure with that cause.

@@ -409,8 +409,14 @@ since they still run most of their test. Of the link testbench, the run takes
 every start-order test and ``link2`` on c1000 at +100 ppm. These are the tests in
 which HOLD waits for the full 548 loud blocks of a real slave's probe, a slave arms
 on a master's probe rather than on the channel's stand-in, and a retrain starts
-from either end. We ran every link line except the sweep, and three sweep points,
-one by one on the coverage build and compared each with the single-instance data.
+from either end. The run also takes ``gate_bound_max``, the one line in which an
+MSE gate's bound runs out and a wait holds off the CONVERGE timeout.
+``gate_bound`` and ``gate_timeout`` reach one of the two each. Run side by side on
+the binaries of ``make coverage-build`` (``dv/cov/run_test.sh``, on a machine
+shared with other builds), they took 187 and 184 seconds against 335 for
+``gate_bound_max``, so the one line is the smaller addition. We ran every link
+line except the sweep, and three sweep points, one by one on the coverage build
+and compared each with the single-instance data.
 The other three ``link2`` lines, ``slave_alone``, ``master_alone`` and the three
 sweep points reached no line, branch or cover point that the chosen lines missed,
 so they are left out with the rest of the sweep, whose 56 points would take more
@@ -423,7 +429,12 @@ single-instance tests they reach 4 more lines (``hek_timing``), 6 more branch ar
 (``hek_timing``, ``hek_probe``, ``hek_ecctl`` and ``hek_rxfront``) and the unit
 cover point ``c_slave_rearmed``, because the single-instance tests already run
 the same statements with smaller counts. For example, HOLD there ends after 2 loud
-blocks instead of 548, on the same lines.
+blocks instead of 548, on the same lines. ``gate_bound_max`` reaches no line or
+branch that the other lines of the run miss, but it hits the unit cover points
+``c_gate_bound_out`` and ``c_gate_timeout_held`` of ``hek_probe``, which no other
+line of the run hits. ``gate_bound`` and ``gate_timeout``, run outside the suite on
+the coverage build, reached no line, branch or unit cover point that the run
+missed.
 
 A line counts as hit when every statement block that lists it was run, and a
 branch is one arm of an ``if``, a ``case`` or a ``?:``. The report gives the figures
@@ -435,8 +446,15 @@ JOBS=3``), of which 14.5 went to the builds. That run also had ``slave_alone`` a
 ``master_alone``, which were dropped afterwards. In it the single-instance lines
 took 2,250 seconds of test time and the chosen link lines 1,438, so the link lines
 add about two thirds to the test time. ``strobe_glitch`` on short with seed 4
-failed in that run on a one-LSB residual mismatch at cycle 1,863,980, so the
-figures below lack the rest of that test, and the target itself failed.
+failed in that run on a one-LSB residual mismatch at cycle 1,863,980, and the
+target itself failed.
+
+The figures below come from a later run of ``make coverage JOBS=3`` on a machine
+shared with other builds, with the builds already done and ``gate_bound_max`` among the link
+lines. Every test passed except the two listed known failures, and the target
+passed. The run took 2,414 seconds for 7,229 seconds of tests, 5,120 of them on the
+single-instance lines and 2,109 on the 11 link lines, of which ``gate_bound_max``
+took 192.
 
 Exclusions and cover points that are still waiting for a test are listed with their
 reason in ``dv/cov/exclusions.txt``. A line or branch may be excluded only when it
@@ -447,7 +465,8 @@ cover point waits for a test.
 
 The plan cover points are in ``dv/cov/hek_cover.sv``, bound into ``hek_top``:
 
-- every arc of the phase table, every failure cause and the end of the retries,
+- every arc of the phase table, every failure cause (once for each failure) and the
+  end of the retries,
 - a spacing violation and strobe loss in each checked phase,
 - slots of 9, 10 and 11 cycles,
 - START and STOP in one write, a command that replaces a pending one, a seed write
@@ -457,13 +476,67 @@ The plan cover points are in ``dv/cov/hek_cover.sv``, bound into ``hek_top``:
 - a timing step in CONVERGE or DATA and a manual step,
 - readback of each bank and a readback request in DATA,
 - DATA reached in master and in slave mode, the PCS code 2'b10, an APB access in
-  the first cycle after reset and an error response.
+  the first cycle after reset and an error response,
+- HOLD ended by the full count of loud blocks,
+- a wait of the MSE gate, a pass after a long wait, a bound that runs out and the
+  CONVERGE timeout held off by a wait.
 
 Most points are reached on the way by the tests above. Three need tests of their
 own. ``train_commands`` hits START and STOP in one write (``c_start_and_stop``) and
 a command written over a pending one (``c_command_replaced``). The TIMEOUT cause
 (``c_cause_timeout``) is hit by ``hold_timeout`` in HOLD and by
 ``converge_timeout`` in CONVERGE.
+
+A cause point counts the failure itself: the phase change into BACKOFF or FAIL with
+that cause, or for link loss and a spacing violation in DATA the change from DATA
+to IDLE that sets ``LINK_DOWN``. A STOP in DATA sets no ``LINK_DOWN`` and is not
+counted, even with a cause still latched from an earlier attempt. On single runs of
+the coverage build ``c_cause_timeout`` counted 2 in each of ``hold_timeout`` and
+``converge_timeout``, one for each timeout, and ``c_cause_link_loss`` 1 in
+``link_loss``.
+
+``c_hold_full_count``, ``c_gate_expired`` and ``c_gate_holds_timeout`` need the
+link testbench, because the single-instance tests end HOLD after two loud blocks
+and only the link testbench's gate tests write ``HEK_DATA_GATE``. The gate points
+follow the wait from the block's own status of each equalizer symbol
+(``eq_status`` in ``hek_top``). They count good CONVERGE symbols in a row from the
+end of the equalizer hold, and m0 is the symbol at which the count reaches
+2^``HOLD_EXP``.
+
+.. list-table:: Cover points of HOLD and the MSE gate
+   :header-rows: 1
+
+   * - point
+     - hit when
+     - reached by
+   * - ``c_hold_full_count``
+     - HOLD ends in CONVERGE after at least 64 * 547 slots, with ``PEER_BLOCKS``
+       at 548 throughout
+     - ``order_together`` and the gate tests
+   * - ``c_gate_wait``
+     - symbol m0 + 3 is a good CONVERGE symbol, so the wait did not end at m0
+     - ``link_loss``, ``link`` on c1000 at +100 ppm, ``order_together`` and the
+       gate tests
+   * - ``c_gate_passed_late``
+     - DATA is entered with ``GATE_EXPIRED`` clear and a count of at least
+       2^``HOLD_EXP`` + 258, so at least 256 symbols, and with them one window
+       end, lie between m0 and the symbol that passed the gate
+     - ``link`` on c1000 at +100 ppm and ``order_together`` (both ends)
+   * - ``c_gate_expired``
+     - DATA is entered with ``GATE_EXPIRED`` set
+     - ``gate_bound`` and ``gate_bound_max``
+   * - ``c_gate_holds_timeout``
+     - CONVERGE is still running two slots after ``CONV_TIMEOUT`` * 1,024 slots
+     - ``gate_timeout`` and ``gate_bound_max``
+
+The last column gives the runs in which we saw a point hit, one by one on the
+coverage build or on a copy of it. In ``gate_bound``, ``c_gate_wait`` and
+``c_gate_expired`` counted 2 (one at each end), and ``c_gate_holds_timeout``
+counted 2 in ``gate_bound_max``, 1 in ``gate_timeout`` and 0 in
+``converge_timeout``, whose CONVERGE times out without a wait. A copy of the cover
+module that printed its m0 put it on the symbol that the model gives as the start
+of the wait, at both ends of ``gate_bound``, and showed ``link`` on c1000 at +100
+ppm passing the gate 1,977 symbols after m0.
 
 The units' own ``HEK_COVER`` points are reported beside them but do not fail the
 target.
@@ -478,19 +551,22 @@ target.
      - 98.0% (193 of 197)
      - 88.6% (62 of 70)
    * - ``hek_ecctl``
-     - 99.1% (114 of 115)
-     - 90.5% (105 of 116)
+     - 99.1% (115 of 116)
+     - 91.4% (106 of 116)
+   * - ``hek_ectail``
+     - 96.6% (144 of 149)
+     - 97.1% (99 of 102)
    * - ``hek_ffe``
      - 98.4% (121 of 123)
-     - 94.2% (81 of 86)
+     - 94.3% (83 of 88)
    * - ``hek_lanes``
      - 100.0% (8 of 8)
-     - 100.0% (16 of 16)
+     - 100.0% (20 of 20)
    * - ``hek_probe``
-     - 95.9% (140 of 146)
-     - 98.2% (112 of 114)
+     - 96.1% (149 of 155)
+     - 98.4% (120 of 122)
    * - ``hek_regs``
-     - 98.9% (184 of 186)
+     - 99.0% (202 of 204)
      - 100.0% (14 of 14)
    * - ``hek_rxfront``
      - 100.0% (75 of 75)
@@ -499,10 +575,14 @@ target.
      - 100.0% (77 of 77)
      - 100.0% (54 of 54)
    * - all units
-     - 98.4% (912 of 927)
-     - 93.7% (521 of 556)
+     - 98.2% (1,084 of 1,104)
+     - 94.5% (635 of 672)
 
-Every one of the 59 plan cover points was hit.
+Every one of the 64 plan cover points was hit. The points of HOLD and the MSE gate
+counted 13 (``c_hold_full_count``), 79 (``c_gate_wait``), 53
+(``c_gate_passed_late``), 2 (``c_gate_expired``) and 2
+(``c_gate_holds_timeout``). ``c_gate_wait`` and the unit point of the same name in
+``hek_probe`` counted the same 79 waits.
 
 Formal proofs
 -------------
