@@ -90,7 +90,10 @@ static long long master_gear_offset(void) {
    where the load constant C_p carries the share of the PN's mean and of the
    offset, and it adapts by sign-sign LMS in CONVERGE and DATA. The float
    form uses the exact pole and products, the fixed form the specification's
-   widths and rounding. */
+   widths and rounding. As a study option the fixed form's k_p can carry
+   other than 2 fraction bits beyond 16 (frac) and t_p some of them too
+   (state_frac, 0 in the specification). The load is always the 24-bit
+   gain shifted up by frac. */
 #define TAIL_WARM_STEPS 512
 #define TAIL_LOAD_SLOT 32870
 #define TAIL_U_BITS 24
@@ -99,6 +102,8 @@ static long long master_gear_offset(void) {
 #define TAIL_KC_BITS 14
 #define TAIL_K_BITS 24
 #define TAIL_T_BITS 28
+/* a larger TAIL_STEP acts as this one, the smallest step k_p's 18 fraction bits hold */
+#define TAIL_STEP_SMALLEST 18
 
 static struct {
   int mode;
@@ -109,6 +114,8 @@ static struct {
   int warm;
   int lms_load;
   int floor_decay;
+  int frac;
+  int state_frac;
   int override[2];
   double override_gain[2];
   double ratio;
@@ -130,7 +137,13 @@ static struct {
   int64_t kc[2];
   int64_t gain_fixed[2];
   int64_t state_fixed[2];
-} tail = {.step = 15, .lag = HEK_SPAN, .warm = 1, .shift_a = 6, .shift_b = 7};
+} tail = {.step = 18, .lag = HEK_SPAN, .warm = 1, .shift_a = 6, .shift_b = 7, .frac = 2};
+
+static int tail_k_bits(void) { return TAIL_K_BITS + tail.frac; }
+static int tail_t_bits(void) { return TAIL_T_BITS + tail.state_frac; }
+
+/* k_p in the units of t_p */
+static int64_t tail_state_gain(int p) { return hek_asr(tail.gain_fixed[p], tail.frac - tail.state_frac); }
 
 static long long ring(long long n) { return n & (HEK_EQ_RING - 1); }
 
@@ -214,20 +227,20 @@ static void tail_advance(const struct hek_model *m) {
   if (a == latency + TAIL_LOAD_SLOT) {
     for (p = 0; p < 2; p++) {
       tail.state[p] = tail.gain[p] * tail.u;
-      tail.state_fixed[p] = hek_sat(hek_asr(tail.gain_fixed[p] * tail_v(), 6), TAIL_T_BITS);
+      tail.state_fixed[p] = hek_sat(hek_asr(tail_state_gain(p) * tail_v(), 6), tail_t_bits());
     }
     tail.loaded = 1;
   } else if (tail.loaded) {
     for (p = 0; p < 2; p++) {
       tail.state[p] = tail.ratio * tail.state[p] + x * tail.gain[p];
-      tail.state_fixed[p] = hek_sat(tail_decay(tail.state_fixed[p]) + x * tail.gain_fixed[p], TAIL_T_BITS);
+      tail.state_fixed[p] = hek_sat(tail_decay(tail.state_fixed[p]) + x * tail_state_gain(p), tail_t_bits());
     }
   }
 }
 
 static double tail_estimate(int p) {
   if (tail.mode == HEK_TWIN_TAIL_FLOAT) return tail.state[p];
-  if (tail.mode == HEK_TWIN_TAIL_FIXED) return (double)hek_asr(tail.state_fixed[p], 8) / 256.0;
+  if (tail.mode == HEK_TWIN_TAIL_FIXED) return (double)hek_asr(tail.state_fixed[p], 8 + tail.state_frac) / 256.0;
   return 0.0;
 }
 
@@ -266,13 +279,15 @@ static void tail_gains(const struct hek_twin *t) {
     c_float = t->sum_y[p] - (32672.0 * t->sum_y[p] - r_float) / 32671.0;
     share = 4 * c - 2 * hek_asr(c, tail.shift_a) - (tail.shift_b > 0 ? 2 * hek_asr(c, tail.shift_b) : 0);
     tail.kc[p] = hek_sat(hek_asr(tail.p_fixed[p] + ((int64_t)1 << 15), 16), TAIL_KC_BITS);
-    tail.gain_fixed[p] = hek_sat(hek_asr(tail.kc[p] * tail.norm, 3) + share, TAIL_K_BITS);
+    tail.gain_fixed[p] =
+        hek_sat(hek_asr(tail.kc[p] * tail.norm, 3) + share, TAIL_K_BITS) * ((int64_t)1 << tail.frac);
     tail.gain[p] = (1.0 - tail.ratio * tail.ratio) * (tail.p_sum[p] + c_float / (1.0 - tail.ratio)) / 32768.0;
     if (tail.override[p]) {
       tail.gain[p] = tail.override_gain[p];
-      tail.gain_fixed[p] = llround(ldexp(tail.override_gain[p], 16));
+      tail.gain_fixed[p] = llround(ldexp(tail.override_gain[p], 16 + tail.frac));
     }
-    tail.gain_load[p] = tail.mode == HEK_TWIN_TAIL_FIXED ? ldexp((double)tail.gain_fixed[p], -16) : tail.gain[p];
+    tail.gain_load[p] =
+        tail.mode == HEK_TWIN_TAIL_FIXED ? ldexp((double)tail.gain_fixed[p], -16 - tail.frac) : tail.gain[p];
   }
 }
 
@@ -282,6 +297,10 @@ static void tail_lms(const struct hek_twin *t, const struct hek_model *m) {
   int allowed;
   int p;
   if (tail.mode == HEK_TWIN_TAIL_OFF || !tail.loaded || tail.step <= 0) return;
+  if (tail.step > 16 + tail.frac) {
+    fprintf(stderr, "hek_twin: tail step 2^-%d is finer than the gain's %d fraction bits\n", tail.step, 16 + tail.frac);
+    abort();
+  }
   allowed = m->filter_slot && m->lms_res_pair == m->slot - 1 && !(m->ctrl & HEK_CTRL_EC_FREEZE_MASK) &&
             (hek_m_eq_phase(m->lms_tag) || (tail.lms_load && m->lms_tag == PH_LOAD));
   if (!allowed) return;
@@ -294,12 +313,14 @@ static void tail_lms(const struct hek_twin *t, const struct hek_model *m) {
     double mu = ldexp(1.0, -tail.step);
     tail.gain[p] += mu * sign_float;
     tail.state[p] += mu * sign_float * tail.u;
-    step_fixed = sign_fixed * ((int64_t)1 << (16 - tail.step));
-    gain_next = hek_sat(tail.gain_fixed[p] + step_fixed, TAIL_K_BITS);
+    step_fixed = sign_fixed * ((int64_t)1 << (16 + tail.frac - tail.step));
+    gain_next = hek_sat(tail.gain_fixed[p] + step_fixed, tail_k_bits());
 
     /* a saturated gain step leaves t alone, so t keeps following k * u */
     if (gain_next == tail.gain_fixed[p] + step_fixed) {
-      tail.state_fixed[p] = hek_sat(tail.state_fixed[p] + sign_fixed * hek_asr(tail.u_fixed, tail.step), TAIL_T_BITS);
+      tail.state_fixed[p] = hek_sat(
+          tail.state_fixed[p] + sign_fixed * hek_asr(tail.u_fixed * ((int64_t)1 << tail.state_frac), tail.step),
+          tail_t_bits());
     }
     tail.gain_fixed[p] = gain_next;
   }
@@ -352,6 +373,7 @@ static void on_tail_lms(struct hek_model *m, void *user) {
   struct hek_twin *t = user;
   int step = (int)hek_field(m->tail, HEK_TAIL_STEP_MASK, HEK_TAIL_STEP_SHIFT);
   int p;
+  if (step > TAIL_STEP_SMALLEST) step = TAIL_STEP_SMALLEST;
   for (p = 0; p < 2; p++) {
     double error = t->lms_res[p];
     int sigma = (error > 0.0) - (error < 0.0);
@@ -625,11 +647,16 @@ void hek_twin_tail_option(const char *key, double value) {
     tail.lms_load = (int)value;
   } else if (strcmp(key, "floor_decay") == 0) {
     tail.floor_decay = (int)value;
+  } else if (strcmp(key, "frac") == 0) {
+    tail.frac = (int)value;
+  } else if (strcmp(key, "state_frac") == 0) {
+    tail.state_frac = (int)value;
   } else {
     fprintf(stderr, "hek_twin: unknown tail option %s\n", key);
     abort();
   }
-  if (tail.step < 0 || tail.step > 16 || tail.lag < 90 || tail.lag > 100) {
+  if (tail.frac < 0 || tail.frac > 8 || tail.state_frac < 0 || tail.state_frac > tail.frac || tail.step < 0 ||
+      tail.lag < 90 || tail.lag > 100 || (strcmp(key, "step") == 0 && tail.step > 16 + tail.frac)) {
     fprintf(stderr, "hek_twin: tail option %s out of range\n", key);
     abort();
   }
@@ -673,7 +700,7 @@ void hek_twin_tail_override(int p, double gain) {
 
 double hek_twin_tail_gain(int p) {
   if (p < 0 || p > 1) return 0.0;
-  return tail.mode == HEK_TWIN_TAIL_FIXED ? ldexp((double)tail.gain_fixed[p], -16) : tail.gain[p];
+  return tail.mode == HEK_TWIN_TAIL_FIXED ? ldexp((double)tail.gain_fixed[p], -16 - tail.frac) : tail.gain[p];
 }
 
 long long hek_twin_tail_value(const char *key, int p) {
@@ -681,6 +708,7 @@ long long hek_twin_tail_value(const char *key, int p) {
   if (strcmp(key, "p") == 0) return tail.p_fixed[p];
   if (strcmp(key, "kc") == 0) return tail.kc[p];
   if (strcmp(key, "k") == 0) return tail.gain_fixed[p];
+  if (strcmp(key, "t") == 0) return tail.state_fixed[p];
   if (strcmp(key, "k_load_q16") == 0) return llround(ldexp(tail.gain_load[p], 16));
   if (strcmp(key, "norm") == 0) return tail.norm;
   if (strcmp(key, "u") == 0) return tail.u_fixed;
@@ -736,6 +764,13 @@ void hek_twin_measure_start(void) {
   t->erle_samples = 0;
   t->snr_error = 0.0;
   t->snr_count = 0;
+}
+
+double hek_twin_error_db(void) {
+  struct hek_twin *t = the_twin();
+  if (t->erle_samples == 0) return 0.0;
+  if (t->erle_error <= 0.0) return 300.0;
+  return -10.0 * log10(t->erle_error / (double)t->erle_samples);
 }
 
 double hek_twin_erle_db(void) {

@@ -15,6 +15,8 @@ void hek_twin_apb_write(int addr, unsigned data);
 void hek_twin_truth(double echo);
 void hek_twin_measure_start(void);
 double hek_twin_erle_db(void);
+/* the same window's error power below 1 LSB^2, the figure of a line with no echo */
+double hek_twin_error_db(void);
 double hek_twin_snr_db(void);
 
 /* residual y - dc - est of the sample of the last strobe cycle (LSB) */
@@ -59,16 +61,19 @@ double hek_twin_mse(void);
  * HEK_TWIN_TAIL_FLOAT uses exact products. Options: "step" (sign-sign LMS
  * step 2^-step LSB on k_p, 0 none), "ratio" (a float pole other than the
  * shifts), "lag" (first lag of the tail, 96), "warm" (0 starts u cold at
- * the window), "lms_load" (1 adapts during the residual check too) and
- * "floor_decay" (1 truncates the decay's shifts instead of rounding them).
+ * the window), "lms_load" (1 adapts during the residual check too),
+ * "floor_decay" (1 truncates the decay's shifts instead of rounding them),
+ * "frac" (fraction bits of the fixed form's k_p beyond 16, 0 to 8, 2 in the
+ * specification; "step" may go to 16 + frac) and "state_frac" (fraction bits
+ * of t_p beyond 16, at most frac, 0 in the specification). Set frac first.
  * hek_twin_tail_override fixes k_p (LSB) at later loads. */
 enum { HEK_TWIN_TAIL_OFF = 0, HEK_TWIN_TAIL_FLOAT = 1, HEK_TWIN_TAIL_FIXED = 2 };
 void hek_twin_tail_config(int mode, int shift_a, int shift_b);
 void hek_twin_tail_option(const char *key, double value);
 void hek_twin_tail_override(int p, double gain);
 double hek_twin_tail_gain(int p);
-/* fixed-form values: "p", "kc", "k", "norm", "u", and "k_load_q16" (k_p as
-   loaded, either form) */
+/* fixed-form values: "p", "kc", "k" (Q7.16 + frac), "t" (Q11.16 +
+   state_frac), "norm", "u", and "k_load_q16" (k_p as loaded, either form) */
 long long hek_twin_tail_value(const char *key, int p);
 
 /* k_p of the echo tail of the specification (LSB), which the twin runs like the
