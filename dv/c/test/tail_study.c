@@ -44,7 +44,8 @@ enum design { DESIGN_OFF, DESIGN_FIXED, DESIGN_COLD, DESIGN_FLOOR, DESIGN_FLOAT,
 static const char *const design_names[] = {"off", "fixed", "cold", "floor", "float", "table", "bound"};
 
 #define STUDY_PN_SEED 0x0089
-#define STUDY_TAIL_STEP 15
+#define STUDY_TAIL_STEP 18
+#define STUDY_GAIN_FRAC 2
 #define WARM_STEPS 512
 #define PERIOD 32767
 
@@ -62,6 +63,9 @@ static struct {
   int shift_b;
   double ratio;
   int step;
+  int frac;
+  int state_frac;
+  int spread;
   int lag;
   int warm;
   int lms_load;
@@ -104,6 +108,16 @@ static struct {
   double model_db[2];
   double twin_db[2];
 
+  /* a line with no echo is judged by its error power instead of its ERLE */
+  int echo_free;
+
+  /* k_p and the tail's estimate over the window after LMS, in LSB */
+  long long spread_count;
+  double gain_sum[2];
+  double gain_square[2];
+  double estimate_square[2];
+  double mismatch_worst;
+
   /* the twin's residual check blocks, in LSB^2 */
   double block_sum[CHECK_BLOCKS];
   double block_worst;
@@ -112,7 +126,8 @@ static struct {
 static void usage(void) {
   fprintf(stderr,
           "usage: tail_study --cable NAME|PATH [--cases DIR] [--seed N] [--design off|fixed|cold|floor|float|table|bound]\n"
-          "  [--pole A,B] [--ratio R] [--step S] [--lag J] [--warm 0|1] [--lms-load 0|1] [--offset LSB]\n"
+          "  [--pole A,B] [--ratio R] [--step S] [--frac F] [--state-frac F] [--spread 1] [--lag J]\n"
+          "  [--warm 0|1] [--lms-load 0|1] [--offset LSB]\n"
           "  [--far silent|on] [--far-below DB] [--pn-seed S] [--gain K0,K1] [--latency L] [--symbols N] [--window N]\n"
           "  [--noise-db X] [--header 1]\n"
           "       tail_study --reach 1 [--pole A,B] [--pn-seed S]\n");
@@ -128,6 +143,7 @@ static void parse_options(int argc, char **argv) {
   opt.shift_a = 6;
   opt.shift_b = 7;
   opt.step = STUDY_TAIL_STEP;
+  opt.frac = STUDY_GAIN_FRAC;
   opt.lag = 96;
   opt.warm = 1;
   opt.latency = 1;
@@ -157,6 +173,12 @@ static void parse_options(int argc, char **argv) {
       opt.ratio = atof(value);
     } else if (strcmp(key, "--step") == 0) {
       opt.step = atoi(value);
+    } else if (strcmp(key, "--frac") == 0) {
+      opt.frac = atoi(value);
+    } else if (strcmp(key, "--state-frac") == 0) {
+      opt.state_frac = atoi(value);
+    } else if (strcmp(key, "--spread") == 0) {
+      opt.spread = atoi(value);
     } else if (strcmp(key, "--lag") == 0) {
       opt.lag = atoi(value);
     } else if (strcmp(key, "--warm") == 0) {
@@ -201,7 +223,8 @@ static void parse_options(int argc, char **argv) {
     }
   }
   if (i != argc || opt.shift_a < 1 || opt.shift_a > 12 || opt.shift_b < 0 || opt.shift_b > 12 || opt.step < 0 ||
-      opt.step > 16 || opt.symbols <= 0 || opt.window <= 0) {
+      opt.frac < 0 || opt.frac > 8 || opt.step > 16 + opt.frac ||
+      opt.state_frac < 0 || opt.state_frac > opt.frac || opt.symbols <= 0 || opt.window <= 0) {
     usage();
   }
   if (strchr(opt.cable, '/') != NULL) {
@@ -306,10 +329,49 @@ static void window_start(int w) {
 }
 
 static void window_end(int w) {
-  sim.model_db[w] = hek_model_erle_db();
-  sim.twin_db[w] = hek_twin_erle_db();
+  sim.model_db[w] = sim.echo_free ? 0.0 : hek_model_erle_db();
+  sim.twin_db[w] = sim.echo_free ? hek_twin_error_db() : hek_twin_erle_db();
   sim.window_open[w] = 0;
   sim.window_done[w] = 1;
+}
+
+/* the fixed form's k_p and estimate of one slot of the window after LMS */
+static void spread_add(void) {
+  int p;
+  sim.spread_count++;
+  for (p = 0; p < 2; p++) {
+    double gain = ldexp((double)hek_twin_tail_value("k", p), -16 - opt.frac);
+    double estimate = floor(ldexp((double)hek_twin_tail_value("t", p), -8 - opt.state_frac)) / 256.0;
+    sim.gain_sum[p] += gain;
+    sim.gain_square[p] += gain * gain;
+    sim.estimate_square[p] += estimate * estimate;
+  }
+}
+
+/* how far t_p has left k_p * u since CONVERGE began, in LSB */
+static void mismatch_add(void) {
+  double unit = ldexp((double)hek_twin_tail_value("u", 0), -16);
+  int p;
+  for (p = 0; p < 2; p++) {
+    double state = ldexp((double)hek_twin_tail_value("t", p), -16 - opt.state_frac);
+    double gain = ldexp((double)hek_twin_tail_value("k", p), -16 - opt.frac);
+    double mismatch = fabs(state - gain * unit);
+    if (mismatch > sim.mismatch_worst) sim.mismatch_worst = mismatch;
+  }
+}
+
+/* mean and rms spread of k_p over the window, the power of the tail's
+   estimate, and the largest distance of t_p from k_p * u */
+static void spread_row(void) {
+  double count = (double)(sim.spread_count > 0 ? sim.spread_count : 1);
+  int p;
+  printf("spread %-11s %4d %4d %4d %4d", opt.cable, opt.seed, opt.step, opt.frac, opt.state_frac);
+  for (p = 0; p < 2; p++) {
+    double mean = sim.gain_sum[p] / count;
+    double variance = sim.gain_square[p] / count - mean * mean;
+    printf(" %+9.5f %9.5f %10.6f", mean, sqrt(variance > 0.0 ? variance : 0.0), sim.estimate_square[p] / count);
+  }
+  printf(" %.6f\n", sim.mismatch_worst);
 }
 
 /* residual-check block of pair n, or -1 outside the check */
@@ -362,6 +424,8 @@ static void on_slot(long long slot, int phase) {
   }
   if (sim.converge_slot >= 0 && slot == sim.converge_slot + opt.symbols) window_start(1);
   if (sim.window_open[1] && slot == sim.converge_slot + opt.symbols + opt.window) window_end(1);
+  if (sim.window_open[1]) spread_add();
+  if (sim.converge_slot >= 0 && opt.design == DESIGN_FIXED) mismatch_add();
   sim.last_slot = slot;
 }
 
@@ -534,6 +598,7 @@ int main(int argc, char **argv) {
   }
 
   memset(&sim, 0, sizeof(sim));
+  sim.echo_free = table_header("echo_power") == 0.0;
   sim.rng = 0x9E3779B97F4A7C15ULL ^ (uint64_t)(uint32_t)opt.seed * 0x100000001B3ULL;
   sim.probe_slot = -1;
   sim.filter_slot = -1;
@@ -553,6 +618,8 @@ int main(int argc, char **argv) {
   if (opt.design == DESIGN_COLD) opt.warm = 0;
   hek_twin_tail_config(design_mode, opt.shift_a, opt.shift_b);
   if (opt.ratio > 0.0) hek_twin_tail_option("ratio", opt.ratio);
+  hek_twin_tail_option("frac", opt.frac);
+  hek_twin_tail_option("state_frac", opt.state_frac);
   hek_twin_tail_option("step", opt.step);
   hek_twin_tail_option("lag", opt.lag);
   hek_twin_tail_option("warm", opt.warm);
@@ -595,7 +662,7 @@ int main(int argc, char **argv) {
   write_both(HEK_TAIL, HEK_TAIL_RESET & ~HEK_TAIL_EN_MASK);
   write_both(HEK_TRAIN, HEK_SET(HEK_TRAIN_START, 1) | HEK_SET(HEK_TRAIN_RETRIES, 0));
 
-  while (!sim.window_done[1] && sim.cycle < 10LL * RUN_LIMIT) {
+  while (!sim.window_done[1] && sim.cycle < 10LL * (RUN_LIMIT + opt.symbols + opt.window)) {
     run_cycle();
     /* writes go between cycles, never from inside one */
     if (sim.ctrl_due) {
@@ -624,11 +691,20 @@ int main(int argc, char **argv) {
          ldexp((double)hek_twin_tail_value("k_load_q16", 1), -16),
          sim.window_done[0] ? sim.twin_db[0] : -999.0);
   if (!sim.window_done[1]) {
-    printf(" %7s %8.1f %8.2f %8s\n", "none", sim.block_worst, sim.window_done[0] ? sim.model_db[0] : -999.0, "none");
+    if (sim.echo_free) {
+      printf(" %7s %8.1f %8s %8s\n", "none", sim.block_worst, "-", "none");
+    } else {
+      printf(" %7s %8.1f %8.2f %8s\n", "none", sim.block_worst, sim.window_done[0] ? sim.model_db[0] : -999.0, "none");
+    }
     fprintf(stderr, "tail_study: %s seed %d %s left before the LMS window (phase %d cause %d)\n", opt.cable,
             opt.seed, design_names[opt.design], hek_model_phase(), hek_model_cause());
     return 1;
   }
-  printf(" %7.2f %8.1f %8.2f %8.2f\n", sim.twin_db[1], sim.block_worst, sim.model_db[0], sim.model_db[1]);
+  if (sim.echo_free) {
+    printf(" %7.2f %8.1f %8s %8s\n", sim.twin_db[1], sim.block_worst, "-", "-");
+  } else {
+    printf(" %7.2f %8.1f %8.2f %8.2f\n", sim.twin_db[1], sim.block_worst, sim.model_db[0], sim.model_db[1]);
+  }
+  if (opt.spread) spread_row();
   return 0;
 }
