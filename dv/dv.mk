@@ -139,12 +139,13 @@ TWIN_LIB := dv/c/hek_channel.c $(wildcard dv/c/hek_model*.c) dv/c/hek_twin.c
 TWIN_SEEDS ?= 7 11 13
 TWIN_PN_SEEDS ?= 0x0089 0x7FFF
 TWIN_SWEEP_PN_SEEDS ?= 0x0000 0x0001 0x0089 0x0253 0x1234 0x2AAA 0x4000 0x5555 0x6B1D 0x7FFF
-TWIN_TAIL_STEP ?= 15
-TWIN_FAR_STEPS ?= 13 14 15
+TWIN_TAIL_STEP ?= 18
+TWIN_FAR_STEPS ?= 15 16 17 18
 TWIN_OFFSETS ?= 300 600
-TWIN_TAIL_FAR_CABLES ?= short c_tail c1000 c300_stub
+TWIN_TAIL_FAR_CABLES ?= c_noecho short c_tail c1000 c300_stub
+TWIN_NO_ECHO_CABLES ?= c_noecho
 TWIN_REACH_POLES ?= 6,7 7,0 8,9 8,0 9,10 9,0
-TWIN_CABLES ?= c1000 c300_stub short c_tail c1000_open
+TWIN_CABLES ?= c1000 c300_stub short c_tail c1000_open c_noecho
 TWIN_FAR_CABLES ?= c_noecho short c300_stub c1000 c_tail
 TWIN_PHASES ?= 0 0.125 0.25 0.375 0.5 0.625 0.75 0.875
 TWIN_RULE ?= spec
@@ -165,11 +166,14 @@ $(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
 # far end silent. Then come a PN-seed sweep on c1000_open, a large ADC offset
 # on short and c1000_open, and the far end on (at the table's level, as in
 # probe_init, and 10 dB below the echo) with the tail's LMS at several steps
-# and off. The reach rows are the warm start's residue and the offset that
-# fills P at the slow poles. A run that does not reach its LMS window, or a
-# missing or unparsed row, fails the target. The summary holds the tail
-# against the 45 dB target on c1000_open and against a loss of 0.5 dB on the
-# other cables, and prints, not fails.
+# and off, on every channel seed. A line without echo has no level below its
+# echo and is judged by its residual error power instead of its ERLE. The
+# reach rows are the warm start's residue and the offset that fills P at the
+# slow poles. A run that does not reach its LMS window, or a missing or
+# unparsed row, fails the target, and so does a far-end row at the reset
+# step that loses more than 0.5 dB against the block without the tail. The
+# rest of the summary holds the tail against the 45 dB target on c1000_open
+# and against a loss of 0.5 dB on the other cables, and prints, not fails.
 twin-tail: $(TWIN_DIR)/tail_study
 	@for cable in $(TWIN_CABLES); do for seed in $(TWIN_SEEDS); do \
 	  echo "--cable $$cable --seed $$seed --design bound"; \
@@ -182,11 +186,15 @@ twin-tail: $(TWIN_DIR)/tail_study
 	for cable in short c1000_open; do for offset in $(TWIN_OFFSETS); do for design in off fixed floor; do \
 	  echo "--cable $$cable --seed 7 --pn-seed 0x0089 --step $(TWIN_TAIL_STEP) --offset $$offset --design $$design"; \
 	done; done; done >> $(TWIN_DIR)/tail.jobs; \
-	for cable in $(TWIN_TAIL_FAR_CABLES); do for far in "--far on" "--far-below 10"; do \
-	  echo "--cable $$cable --seed 7 --pn-seed 0x0089 --step $(TWIN_TAIL_STEP) $$far --design off"; \
+	for cable in $(TWIN_TAIL_FAR_CABLES); do for seed in $(TWIN_SEEDS); do for level in table below; do \
+	  far="--far on"; \
+	  if [ $$level = below ]; then \
+	    case " $(TWIN_NO_ECHO_CABLES) " in *" $$cable "*) continue;; esac; far="--far-below 10"; \
+	  fi; \
+	  echo "--cable $$cable --seed $$seed --pn-seed 0x0089 --step $(TWIN_TAIL_STEP) $$far --design off"; \
 	  for step in $(TWIN_FAR_STEPS) 0; do \
-	    echo "--cable $$cable --seed 7 --pn-seed 0x0089 --step $$step $$far --design fixed"; \
-	  done; done; done >> $(TWIN_DIR)/tail.jobs; \
+	    echo "--cable $$cable --seed $$seed --pn-seed 0x0089 --step $$step $$far --design fixed"; \
+	  done; done; done; done >> $(TWIN_DIR)/tail.jobs; \
 	sort -u -o $(TWIN_DIR)/tail.jobs $(TWIN_DIR)/tail.jobs; \
 	$< --header 1; \
 	xargs -P $(JOBS) -L 1 $< < $(TWIN_DIR)/tail.jobs > $(TWIN_DIR)/tail.rows; \
@@ -195,7 +203,8 @@ twin-tail: $(TWIN_DIR)/tail_study
 	  $< --reach 1 --pole $$pole --pn-seed $$pn || status=1; \
 	done; done > $(TWIN_DIR)/tail.reach; \
 	echo "reach pole   pn        r^512 v_sum_max  dc_lsb"; cat $(TWIN_DIR)/tail.reach; \
-	awk 'FNR == 1 { file++ } \
+	awk -v no_echo='$(TWIN_NO_ECHO_CABLES)' 'BEGIN { split(no_echo, list, " "); for (i in list) echo_free[list[i]] = 1 } \
+	  FNR == 1 { file++ } \
 	  file == 1 { pn = "-"; design = "off"; offset = ""; far = ""; step = "-"; \
 	    for (i = 1; i < NF; i++) { \
 	      if ($$i == "--cable") cable = $$(i + 1); else if ($$i == "--seed") seed = $$(i + 1); \
@@ -218,11 +227,21 @@ twin-tail: $(TWIN_DIR)/tail_study
 	      base = f[1] " " f[2] " " f[3] " off " f[5] " $(TWIN_TAIL_STEP)"; \
 	      if (f[5] ~ /far/) { loss = lms[base] - lms[key]; \
 	        printf("twin-tail: far end on: %s converged %.2f against %.2f without the tail, loss %.2f dB%s\n", \
-	          key, lms[key], lms[base], loss, (loss > 0.5) ? " (above 0.5 dB)" : "") | "sort"; continue } \
+	          key, lms[key], lms[base], loss, (loss > 0.5) ? " (above 0.5 dB)" : "") | "sort"; \
+	        if (f[6] != "$(TWIN_TAIL_STEP)") continue; \
+	        group = (f[1] in echo_free) ? 1 : 0; \
+	        if (!(group in worst) || loss > worst[group]) { worst[group] = loss; worst_key[group] = key } \
+	        if (loss > 0.5) { print "twin-tail: far end on, loss above 0.5 dB at the reset step: " key | "sort"; bad++ } \
+	        continue } \
 	      if (f[1] == "c1000_open") { if (init[key] < 45.0) print "twin-tail: below 45 dB initial: " key " " init[key] | "sort"; continue } \
 	      if (init[base] - init[key] > 0.5) print "twin-tail: initial loss above 0.5 dB: " key " " init[key] " against " init[base] | "sort"; \
 	      if (lms[base] - lms[key] > 0.5) print "twin-tail: converged loss above 0.5 dB: " key " " lms[key] " against " lms[base] | "sort" } \
 	    close("sort"); \
+	    for (group = 1; group >= 0; group--) { \
+	      name = group ? "lines without echo" : "the other cables"; \
+	      if (!(group in worst)) { print "twin-tail: no far-end row at the reset step on " name; bad++; continue } \
+	      printf "twin-tail: far end on, TAIL_STEP $(TWIN_TAIL_STEP), %s: worst loss %.2f dB (%s)\n", \
+	        name, worst[group], worst_key[group] } \
 	    for (design = 0; design < 2; design++) { name = design ? "fixed" : "off"; low = 999; high = -999; \
 	      for (key in seen) { split(key, f, " "); \
 	        if (f[1] != "c1000_open" || f[2] != 7 || f[4] != name || f[5] != "-" || f[6] != $(TWIN_TAIL_STEP)) continue; \
