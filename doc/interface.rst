@@ -546,9 +546,11 @@ In slot L + 32867, after the sum pass has given C_p, the gain of each phase
 becomes
 
     K_p = sat14((P_p + 2^15) >>> 16)
-    k_p = sat24(((K_p * NORM) >>> 3) + 4 * C_p - 2 * (C_p >>> A) - 2 * (C_p >>> B))
+    k_p = 4 * sat24(((K_p * NORM) >>> 3) + 4 * C_p - 2 * (C_p >>> A) - 2 * (C_p >>> B))
 
-with the C_p >>> B term left out when B is 0. k_p is Q7.16 in ADC LSB. This is
+with the C_p >>> B term left out when B is 0. k_p is 26 bits wide, Q7.18 in ADC
+LSB. The load leaves its two lowest bits 0. They exist so that the small steps
+of the tail's LMS accumulate, as the lowest bits of the taps' words do. This is
 the least-squares gain of the period's samples on u,
 k = (1 - r^2) * (P/64 + C_p / a) / 32768 with a = 1 - r. Because u runs
 cyclically over the window, the share of the span's echo that the PN's nonzero
@@ -560,13 +562,14 @@ one step of K_p is NORM / 2^19 LSB.
 Tail estimate
 ^^^^^^^^^^^^^
 
-t_p is 28 bits wide, Q11.16 in ADC LSB. It is set once, for pair L + 32870, to
+t_p is 28 bits wide, Q11.16 in ADC LSB, and takes the gain as k_p >>> 2, which
+drops the two lowest bits of k_p. It is set once, for pair L + 32870, to
 
-    t_p[L + 32870] = sat28((k_p * v[L + 32870]) >>> 6)
+    t_p[L + 32870] = sat28(((k_p >>> 2) * v[L + 32870]) >>> 6)
 
 and for every later pair of the attempt
 
-    t_p[n] = sat28(decay(w_p) + x[n - 97 - L] * k_p)
+    t_p[n] = sat28(decay(w_p) + x[n - 97 - L] * (k_p >>> 2))
 
 where w_p is t_p[n - 1] plus the LMS correction of slot n - 1 if that slot
 updates the tail (below), and t_p[n - 1] otherwise, and k_p is its value after
@@ -582,75 +585,132 @@ Slot s updates the tail when it runs LMS, pair s - 1 is a CONVERGE or DATA pair,
 ``EC_FREEZE`` is clear in slot cycle 3 of slot s, and ``TAIL_EN`` is set. Slot
 cycle 3 is the first cycle in which both residuals of pair s - 1 are in, and
 ``TAIL_STEP`` is taken in the same cycle, one reading for both phases. So HOLD
-pairs, LOAD pairs and the first CONVERGE slot after HOLD update nothing. With
+pairs, LOAD pairs and the first CONVERGE slot after HOLD update nothing. The
+step is 2^-shift LSB with shift = min(``TAIL_STEP``, 18), so the values 19 to
+31 act as 18, the smallest step that k_p holds. With
 sigma_p = sgn(res[s-1][p]) * sgn(u[s-1]) and sgn(0) = 0,
 
-    k_p = sat24(k_p + sigma_p * 2^(16 - TAIL_STEP))
-    w_p = sat28(t_p[s] + sigma_p * (u[s] >>> TAIL_STEP))
+    k_p = sat26(k_p + sigma_p * 2^(18 - shift))
+    w_p = sat28(t_p[s] + sigma_p * (u[s] >>> shift))
 
-so k_p moves by 2^-``TAIL_STEP`` LSB and t_p by the same step times u[s]. t_p
-then keeps following k_p * u without a product, within the rounding of the
-shifts. When sat24 clips the step of k_p (the exact sum
-lies outside the 24-bit range), w_p is t_p[s] for that phase, so t_p does not run away from
-k_p * u. The update lands at the next slot start. If no slot follows (a lost
-strobe or STOP ends the phase first), it lands at the next slot start whenever
-that comes, and until then k_p and t_p read as before.
+so k_p moves by 2^-shift LSB and t_p by the same step times u[s]. t_p then keeps
+following k_p * u without a product, within the rounding of the shifts. The
+rounded decay, the shift of u[s] and the two bits that k_p >>> 2 drops each
+leave t_p at most 2^-16 LSB off in a pair, and the decay keeps the sum of these
+below 3 * 2^-16 / (1 - r) LSB. At the reset pole that is 0.002 LSB, half the
+step of t_p >>> 8, so t_p keeps its 16 fraction bits. The bound grows with
+1 / (1 - r) at the slower poles. When sat26 clips the step of k_p (the exact
+sum lies outside the 26-bit range), w_p is t_p[s] for that phase, so t_p does
+not run away from k_p * u. The update lands at the next slot start. If no slot
+follows (a lost strobe or STOP ends the phase first), it lands at the next slot
+start whenever that comes, and until then k_p and t_p read as before.
 
 The loaded gain is already the least-squares one, so the tail's LMS is there to
-follow drift. At the reset step k_p can move by 229 LSB per second. Its
-sign-sign noise grows with the far end's signal in the residual, which sets the
-reset step. The table gives the loss of converged ERLE against the block without
-a tail, seed 7, far end on from HOLD entry, either at the cable table's own level
-(as ``probe_init`` runs) or 10 dB below the echo (``make twin-tail``).
+follow drift. At the reset step 18 k_p can move by 28.6 LSB per second, far
+more than a cable's tail drifts with temperature, so the step is set by the
+sign-sign noise instead. With the far end transmitting, its signal is nearly all
+of the residual and sigma_p is close to a fair coin toss. k_p then walks away
+from the loaded gain at random, by about 2^-shift * sqrt(n) LSB after n updates. The
+pull back toward the right gain is weak, because a small error in k_p hardly
+changes the sign of so large a residual. Over much longer runs the walk settles
+where that pull balances it, with a spread that grows with the square root of
+the step. The power that t_p adds grows with the square of k_p's error, and so,
+within the 50,000 symbols of the converged figure, with the square of the step.
+
+This costs the most on a line without echo. There the error without the tail
+is only 0.007 to 0.010 LSB^2 in the runs below, while on the other cables it is
+several times larger and hides the same added power. The table gives the loss
+of the figure after 50,000 symbols of LMS against the block without a tail, far
+end on from HOLD entry, either at the cable table's own level (as
+``probe_init`` runs) or 10 dB below the echo. The line without echo has no
+ERLE, so its figure is the residual error power below 1 LSB^2, as in
+``probe_init``, and it is given for each channel seed. The other rows give the
+largest loss of seeds 7, 11 and 13 in each column (``make twin-tail``).
 
 .. list-table:: Converged loss from the tail's LMS, far end on (dB)
    :header-rows: 1
 
    * - cable, far-end level
-     - ``TAIL_STEP`` 13
-     - 14
-     - 15
+     - ``TAIL_STEP`` 15
+     - 16
+     - 17
+     - 18
      - LMS off
+   * - c_noecho, seed 7
+     - 0.55
+     - 0.18
+     - 0.06
+     - 0.01
+     - 0.00
+   * - c_noecho, seed 11
+     - 1.43
+     - 0.49
+     - 0.14
+     - 0.04
+     - 0.00
+   * - c_noecho, seed 13
+     - 0.15
+     - 0.06
+     - 0.02
+     - 0.01
+     - 0.00
    * - short, table
-     - 0.93
-     - 0.37
      - 0.13
+     - 0.03
+     - 0.01
+     - 0.00
      - 0.00
    * - short, 10 dB below
-     - 0.50
-     - 0.26
      - 0.10
+     - 0.03
+     - 0.01
+     - 0.00
      - 0.00
    * - c_tail, table
-     - 0.62
-     - 0.23
      - 0.05
-     - -0.03
+     - -0.01
+     - -0.02
+     - -0.02
+     - -0.02
    * - c_tail, 10 dB below
-     - 0.38
-     - 0.18
      - 0.04
+     - 0.00
+     - -0.02
+     - -0.03
      - -0.03
    * - c300_stub, table
-     - 0.43
-     - 0.10
-     - 0.02
-     - 0.00
-   * - c300_stub, 10 dB below
-     - 0.45
-     - 0.11
+     - 0.13
      - 0.03
      - 0.00
-   * - c1000, either
+     - 0.00
+     - 0.00
+   * - c300_stub, 10 dB below
+     - 0.15
+     - 0.04
+     - 0.01
+     - 0.00
+     - 0.00
+   * - c1000, table
+     - 0.35
+     - 0.08
+     - 0.01
+     - -0.01
+     - -0.01
+   * - c1000, 10 dB below
+     - 0.36
+     - 0.09
+     - 0.01
      - 0.00
      - -0.01
-     - -0.01
-     - -0.01
 
-At the reset step 15 the loss is at most 0.13 dB, well under the 0.5 dB
-allowed. With the far end silent the converged ERLE with the tail is never more
-than 0.01 dB below the figure without it on the cables without a tail beyond the
-span (``make twin-tail``, three seeds, both PN seeds).
+At the reset step 18 the line without echo loses at most 0.04 dB, and on the
+other cables the loss rounds to 0.00 dB or is a gain, against the 0.5 dB
+allowed. ``make twin-tail`` fails when a row at the reset step loses more.
+Step 15 loses up to 1.43 dB on the line without echo, and step 16 up to 0.49
+dB, which is why the reset step is 18. With the far end silent the converged
+ERLE with the tail is never more than 0.01 dB below the figure without it on the
+cables without a tail beyond the span, and the figure of the line without echo
+never more than 0.02 dB (``make twin-tail``, three seeds, both PN seeds).
 
 Cut slots and failed attempts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -666,9 +726,10 @@ Registers and readback
 ^^^^^^^^^^^^^^^^^^^^^^
 
 ``HEK_TAIL`` holds ``POLE``, ``TAIL_EN`` and ``TAIL_STEP`` and reads back as
-written. ``HEK_TAIL_GAIN`` returns bits 23 to 8 of k_0 as K0 and of k_1 as K1
-(Q7.8). k_p changes only at slot boundaries, so a read sees the load of slot
-L + 32867 and the update of an LMS slot from the first cycle of the next slot on.
+written, a ``TAIL_STEP`` of 19 to 31 included. ``HEK_TAIL_GAIN`` returns bits
+25 to 10 of k_0 as K0 and of k_1 as K1 (Q7.8). k_p changes only at slot
+boundaries, so a read sees the load of slot L + 32867 and the update of an LMS
+slot from the first cycle of the next slot on.
 
 What the gain leaves out
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -748,9 +809,10 @@ PN-seed sweep).
 started cold, its float twin, the block without a tail and the one-pole bound on
 every cable, with three channel seeds and both PN seeds, far end silent. It adds
 the PN-seed sweep, the rows with a large ADC offset (with truncating shifts for
-comparison) and the rows with the far end on. It measures the initial ERLE over
-the first 256 filter pairs, as ``probe_init`` does, and the converged ERLE over
-4,096 pairs after 50,000 symbols of CONVERGE.
+comparison) and the rows with the far end on, which run the three channel seeds
+and the line without echo too. It measures the initial ERLE over the first 256
+filter pairs, as ``probe_init`` does, and the converged ERLE over 4,096 pairs
+after 50,000 symbols of CONVERGE.
 
 Cut slots
 ~~~~~~~~~
@@ -1448,7 +1510,7 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x70
      - ``HEK_TAIL``
      - RW
-     - [3:0] POLE (5), [8] TAIL_EN (1), [15:12] TAIL_STEP (15)
+     - [3:0] POLE (5), [8] TAIL_EN (1), [16:12] TAIL_STEP (18)
    * - 0x74
      - ``HEK_TAIL_GAIN``
      - RO
