@@ -148,8 +148,8 @@ Weaknesses
   HOLD alone, so that a cable without a far end can leave HOLD. The DC loop and
   every LMS hold in HOLD, so no figure it prints depends on that noise. Its fixed
   point tail runs on the twin's double-precision echo canceller, and its LMS takes
-  the sign of the twin's residual. Its PN-seed sweep, offset rows and far-end
-  rows run channel seed 7 only.
+  the sign of the twin's residual. Its PN-seed sweep and offset rows run
+  channel seed 7 only.
 - The tail's initial figure on c1000_open depends on ``PN_SEED``. With the former
   reset value 0x7FFF it is 43.5 dB, below the 45 dB target, and over ten seeds
   it spreads from 43.5 to 52.5 dB, with four of the ten below 45 dB (``make
