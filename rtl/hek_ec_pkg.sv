@@ -8,10 +8,17 @@ package hek_ec_pkg;
   localparam int unsigned AccWidth = 27;
   localparam int unsigned TreeWidth = 25;
 
-  // echo tail formats: u Q8.16, k Q7.16, t Q11.16, v Q8.6, P 32 bits
+  // echo tail formats: u Q8.16, k Q7.18, t Q11.16, v Q8.6, P 32 bits
   localparam int unsigned TailFracWidth = 16;
   localparam int unsigned TailUnitWidth = 24;
-  localparam int unsigned TailGainQWidth = 24;
+  localparam int unsigned TailGainQWidth = 26;
+
+  // k_p keeps two fraction bits below those of t_p, which take the small LMS steps. The
+  // load writes them 0, and TAIL_STEP values above the smallest step act as it.
+  localparam int unsigned TailGainExtraWidth = 2;
+  localparam int unsigned TailGainFracWidth = TailFracWidth + TailGainExtraWidth;
+  localparam int unsigned TailLoadGainWidth = TailGainQWidth - TailGainExtraWidth;
+  localparam int unsigned TailShiftMax = TailGainFracWidth;
   localparam int unsigned TailStateWidth = 28;
   localparam int unsigned TailSumWidth = 32;
   localparam int unsigned TailVWidth = 14;

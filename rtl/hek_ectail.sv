@@ -31,6 +31,7 @@ module hek_ectail
   localparam int unsigned KRoundBit = 15;
   localparam int unsigned KShift = 16;
   localparam int unsigned NormShift = 3;
+  localparam int unsigned GainReadShift = TailGainQWidth - TailGainWidth;
   localparam int unsigned WarmSteps = 512;
   localparam int unsigned WarmCountWidth = $clog2(2 * WarmSteps);
   localparam int unsigned ShiftMin = 4;
@@ -38,12 +39,15 @@ module hek_ectail
   localparam logic signed [TailSumWidth-1:0] UnitLimit = TailSumWidth'({
     1'b0, {(TailUnitWidth - 1) {1'b1}}
   });
+  localparam logic signed [TailSumWidth-1:0] LoadGainLimit = TailSumWidth'({
+    1'b0, {(TailLoadGainWidth - 1) {1'b1}}
+  });
   localparam logic signed [TailSumWidth-1:0] StateLimit = TailSumWidth'({
     1'b0, {(TailStateWidth - 1) {1'b1}}
   });
   localparam logic signed [TailSumWidth-1:0] SumLimit = {1'b0, {(TailSumWidth - 1) {1'b1}}};
 
-  // t_p = (k_p * v) >>> 6 from three products, v split at bit 11 and k_p at bit 13
+  // t_p = ((k_p >>> 2) * v) >>> 6 from three products, v split at bit 11 and k_p >>> 2 at bit 13
   localparam int unsigned VSplit = 11;
   localparam int unsigned KSplit = 13;
   localparam int unsigned ProductShift = 6;
@@ -281,7 +285,7 @@ module hek_ectail
   logic signed [TailVWidth-1:0] scaled_sum;
   logic signed [AluWidth-1:0] v_wide;
   logic signed [TailVWidth-1:0] v_now;
-  logic signed [TailGainQWidth-1:0] product_gain;
+  logic signed [TailLoadGainWidth-1:0] product_gain;
   logic signed [FfeCoefWidth-1:0] gain_low;
   logic signed [FfeCoefWidth-1:0] gain_high;
   logic signed [EqWidth-1:0] v_low;
@@ -291,7 +295,7 @@ module hek_ectail
   assign v_now = TailVWidth'(clamp(v_wide, TailVWidth));
   assign scaled_wide = (AluWidth'(wide_q[gain_phase]) + AluWidth'(1 << KRoundBit)) >>> KShift;
   assign scaled_sum = TailVWidth'(clamp(scaled_wide, TailVWidth));
-  assign product_gain = gain_q[product_phase];
+  assign product_gain = TailLoadGainWidth'(gain_q[product_phase] >>> TailGainExtraWidth);
   assign gain_low = $signed(FfeCoefWidth'(product_gain[KSplit-1:0]));
   assign gain_high = FfeCoefWidth'(product_gain >>> KSplit);
   assign v_low = $signed(EqWidth'(v_now[VSplit-1:0]));
@@ -416,7 +420,7 @@ module hek_ectail
         zero = !sigma[1] || gain_limited[op_phase];
       end
       OpStateFirst, OpState: begin
-        addend = AluWidth'(gain_next[op_phase]);
+        addend = AluWidth'(gain_next[op_phase] >>> TailGainExtraWidth);
         decay = 1'b1;
         negative = symbol < 0;
         zero = symbol == 2'sd0;
@@ -467,17 +471,22 @@ module hek_ectail
       AluWidth'(negative)
   );
 
-  // One saturation for every op: u and the gain to 24 bits, t_p to 28 and the rest to 32,
-  // where the sums of the load and the product always fit.
+  // One saturation for every op: u and the loaded gain to 24 bits, t_p to 28 and the rest
+  // to 32, where the sums of the load and the product always fit.
   logic signed [TailSumWidth-1:0] result;
   logic signed [TailSumWidth-1:0] sat_limit;
   logic over;
 
   always_comb begin
     case (op)
-      OpUnit, OpGain: begin
+      OpUnit: begin
         over = sum[AluWidth-1:TailUnitWidth-1] != '0 && sum[AluWidth-1:TailUnitWidth-1] != '1;
         sat_limit = UnitLimit;
+      end
+      OpGain: begin
+        over = sum[AluWidth-1:TailLoadGainWidth-1] != '0
+            && sum[AluWidth-1:TailLoadGainWidth-1] != '1;
+        sat_limit = LoadGainLimit;
       end
       OpProductHigh, OpLms, OpStateFirst, OpState: begin
         over = sum[AluWidth-1:TailStateWidth-1] != '0 && sum[AluWidth-1:TailStateWidth-1] != '1;
@@ -518,14 +527,14 @@ module hek_ectail
     end
   end
 
-  // k_p after the slot's LMS. The step 2^(16 - TAIL_STEP) flips bit m = 16 - TAIL_STEP and
-  // every bit above it up to the first 0 (up) or 1 (down), so each phase needs only a
-  // prefix AND from bit m, and the sign bit's flip in the wrong direction saturates.
+  // k_p after the slot's LMS. The step 2^(18 - shift) flips bit m = 18 - shift and every
+  // bit above it up to the first 0 (up) or 1 (down), so each phase needs only a prefix
+  // AND from bit m, and the sign bit's flip in the wrong direction saturates.
   logic [TailGainQWidth-1:0] step_mask;
 
   for (genvar i = 0; i < TailGainQWidth; i++) begin : g_step_mask
     localparam logic [4:0] BitIndex = 5'(i);
-    assign step_mask[i] = BitIndex >= 5'(KShift) - 5'(step_q);
+    assign step_mask[i] = BitIndex >= 5'(TailGainFracWidth) - step_q;
   end
 
   for (genvar p = 0; p < 2; p++) begin : g_gain
@@ -559,8 +568,8 @@ module hek_ectail
       gain_q[0] <= '0;
       gain_q[1] <= '0;
     end else if (uncut && tail_en_q && state_q == TailGain) begin
-      gain_q[0] <= TailGainQWidth'(wide_q[0]);
-      gain_q[1] <= TailGainQWidth'(wide_q[1]);
+      gain_q[0] <= $signed({wide_q[0][TailLoadGainWidth-1:0], {TailGainExtraWidth{1'b0}}});
+      gain_q[1] <= $signed({wide_q[1][TailLoadGainWidth-1:0], {TailGainExtraWidth{1'b0}}});
     end else if (uncut && (sigma_q[0][1] || sigma_q[1][1])) begin
       gain_q[0] <= gain_next[0];
       gain_q[1] <= gain_next[1];
@@ -569,7 +578,7 @@ module hek_ectail
 
   // Error signs {nonzero, negative} of the pair before the slot. In cycle 3, before u[s]
   // is formed, they become sigma_p = sgn(res[s-1][p]) * sgn(u[s-1]), and TAIL_STEP and
-  // EC_FREEZE are read for the slot.
+  // EC_FREEZE are read for the slot. A TAIL_STEP above 18 acts as 18.
   logic lms;
   logic unit_nonzero;
 
@@ -594,7 +603,8 @@ module hek_ectail
         sigma_q[0] <= '0;
         sigma_q[1] <= '0;
       end else if (cycle == Cycle3) begin
-        step_q <= cfg_i.tail_step;
+        step_q <= cfg_i.tail_step > TailStepWidth'(TailShiftMax) ? TailStepWidth'(TailShiftMax)
+            : cfg_i.tail_step;
         for (int unsigned p = 0; p < 2; p++) begin
           sigma_q[p] <= {
             lms && error_live_q[p] && error_sign_q[p][1] && unit_nonzero,
@@ -618,8 +628,8 @@ module hek_ectail
     end
   end
 
-  assign gain_o.k0 = TailGainWidth'(gain_q[0] >>> 8);
-  assign gain_o.k1 = TailGainWidth'(gain_q[1] >>> 8);
+  assign gain_o.k0 = TailGainWidth'(gain_q[0] >>> GainReadShift);
+  assign gain_o.k1 = TailGainWidth'(gain_q[1] >>> GainReadShift);
 
   // assertions
   // the loan never meets the equalizer, which only runs in CONVERGE and DATA
@@ -667,6 +677,32 @@ module hek_ectail
       a_state_sat_low,
       op inside {OpState, OpStateFirst, OpLms} && tail_en_q && exact < -64'sd134217728 |=> wide_q[$past
       (op_phase)] == -32'sd134217728)
+  // k_p: the load fits the upper 24 bits, and an LMS step lands on sat26 of the exact sum
+  // and counts as clipped exactly when that differs from the sum
+`ifndef SYNTHESIS
+  localparam longint GainMax = (64'sd1 <<< (TailGainQWidth - 1)) - 1;
+  localparam longint GainMin = -(64'sd1 <<< (TailGainQWidth - 1));
+  logic load_fits[2];
+  logic gain_step_exact[2];
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      longint step;
+      longint gain_exact;
+      longint gain_clipped;
+      load_fits[p] = $signed(wide_q[p][TailSumWidth-1:TailLoadGainWidth-1]) inside {-1, 0};
+      step = 64'sd1 <<< (TailGainFracWidth - 32'(step_q));
+      gain_exact = longint'(gain_q[p]) + (sigma_q[p][0] ? -step : step);
+      gain_clipped = gain_exact > GainMax ? GainMax : gain_exact < GainMin ? GainMin : gain_exact;
+      gain_step_exact[p] = longint'(gain_next[p]) == gain_clipped
+          && gain_limited[p] == (gain_clipped != gain_exact);
+    end
+  end
+`endif
+  `HEK_ASSERT(a_shift_range, step_q <= TailStepWidth'(TailShiftMax))
+  `HEK_ASSERT(a_load_fits,
+              uncut && tail_en_q && state_q == TailGain |-> load_fits[0] && load_fits[1])
+  `HEK_ASSERT(a_gain_step0, sigma_q[0][1] |-> gain_step_exact[0])
+  `HEK_ASSERT(a_gain_step1, sigma_q[1][1] |-> gain_step_exact[1])
   // from the product on t_p is a 28-bit value in its 32-bit register
   `HEK_ASSERT(a_state_range, live |-> $signed(wide_q[0][TailSumWidth-1:TailStateWidth-1])
                              inside {-1, 0} && $signed(wide_q[1][TailSumWidth-1:TailStateWidth-1])

@@ -26,7 +26,7 @@ package hek_pkg;
   localparam int unsigned LatencyWidth = 3;
   localparam int unsigned AgcCodeWidth = 6;
   localparam int unsigned TailPoleWidth = 4;
-  localparam int unsigned TailStepWidth = 4;
+  localparam int unsigned TailStepWidth = 5;
   localparam int unsigned TailGainWidth = 16;
 
   // startup schedule, in slots from the first PROBE slot
@@ -345,7 +345,7 @@ package hek_pkg;
   localparam hek_gears_t FfeGearsReset = '{g2: 8'h06, g1: 8'hC4, g0: 8'hA2};
   localparam hek_gears_t DfeGearsReset = '{g2: 8'h06, g1: 8'hC4, g0: 8'hA2};
   localparam logic [TailPoleWidth-1:0] TailPoleReset = 4'd5;
-  localparam logic [TailStepWidth-1:0] TailStepReset = 4'd15;
+  localparam logic [TailStepWidth-1:0] TailStepReset = 5'd18;
 
   localparam hek_cfg_t CfgReset = '{
       role: 1'b0,
