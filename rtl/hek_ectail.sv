@@ -39,9 +39,6 @@ module hek_ectail
   localparam logic signed [TailSumWidth-1:0] UnitLimit = TailSumWidth'({
     1'b0, {(TailUnitWidth - 1) {1'b1}}
   });
-  localparam logic signed [TailSumWidth-1:0] LoadGainLimit = TailSumWidth'({
-    1'b0, {(TailLoadGainWidth - 1) {1'b1}}
-  });
   localparam logic signed [TailSumWidth-1:0] StateLimit = TailSumWidth'({
     1'b0, {(TailStateWidth - 1) {1'b1}}
   });
@@ -471,22 +468,20 @@ module hek_ectail
       AluWidth'(negative)
   );
 
-  // One saturation for every op: u and the loaded gain to 24 bits, t_p to 28 and the rest
-  // to 32, where the sums of the load and the product always fit.
+  // One saturation for every op: u and the loaded gain to 24 bits in one arm, t_p to 28 and
+  // the rest to 32, where the sums of the load and the product always fit.
+  if (TailLoadGainWidth != TailUnitWidth) begin : g_gain_width
+    $error("the loaded gain shares the saturation of u and must be as wide");
+  end
   logic signed [TailSumWidth-1:0] result;
   logic signed [TailSumWidth-1:0] sat_limit;
   logic over;
 
   always_comb begin
     case (op)
-      OpUnit: begin
+      OpUnit, OpGain: begin
         over = sum[AluWidth-1:TailUnitWidth-1] != '0 && sum[AluWidth-1:TailUnitWidth-1] != '1;
         sat_limit = UnitLimit;
-      end
-      OpGain: begin
-        over = sum[AluWidth-1:TailLoadGainWidth-1] != '0
-            && sum[AluWidth-1:TailLoadGainWidth-1] != '1;
-        sat_limit = LoadGainLimit;
       end
       OpProductHigh, OpLms, OpStateFirst, OpState: begin
         over = sum[AluWidth-1:TailStateWidth-1] != '0 && sum[AluWidth-1:TailStateWidth-1] != '1;
