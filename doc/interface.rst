@@ -594,16 +594,32 @@ sigma_p = sgn(res[s-1][p]) * sgn(u[s-1]) and sgn(0) = 0,
     w_p = sat28(t_p[s] + sigma_p * (u[s] >>> shift))
 
 so k_p moves by 2^-shift LSB and t_p by the same step times u[s]. t_p then keeps
-following k_p * u without a product, within the rounding of the shifts. The
-rounded decay, the shift of u[s] and the two bits that k_p >>> 2 drops each
-leave t_p at most 2^-16 LSB off in a pair, and the decay keeps the sum of these
-below 3 * 2^-16 / (1 - r) LSB. At the reset pole that is 0.002 LSB, half the
-step of t_p >>> 8, so t_p keeps its 16 fraction bits. The bound grows with
-1 / (1 - r) at the slower poles. When sat26 clips the step of k_p (the exact
-sum lies outside the 26-bit range), w_p is t_p[s] for that phase, so t_p does
-not run away from k_p * u. The update lands at the next slot start. If no slot
-follows (a lost strobe or STOP ends the phase first), it lands at the next slot
-start whenever that comes, and until then k_p and t_p read as before.
+following k_p * u without a product, within the rounding of the shifts. Take
+first a u that decays exactly, with the true pole, as the line's tail does. The
+rounded decay of t_p, the shift of u[s] and the two bits that k_p >>> 2 drops
+each leave t_p at most 2^-16 LSB off k_p times that u in a pair, and the decay
+keeps the sum of these below 3 * 2^-16 / (1 - r) LSB. At the reset pole that is
+0.002 LSB, half the step of t_p >>> 8, so t_p keeps its 16 fraction bits. The
+block's own u rounds its decay as well, by up to 2^-16 of a symbol in a pair,
+and k_p carries that into the product. Measured against k_p times the block's
+u, the bound is therefore (3 + |k_p|) * 2^-16 / (1 - r) LSB with k_p in LSB,
+for example 0.018 LSB at the reset pole with k_p at 24 LSB, which a coarse
+``TAIL_STEP`` can reach. A check of t_p against k_p * u in the block's own
+arithmetic must allow this wider bound.
+
+Both bounds grow with 1 / (1 - r). At pole 15 the first is 0.023 LSB, six steps
+of t_p >>> 8. Even a t_p that stayed that far off for a whole run would add at
+most 0.023^2 = 5.5e-4 LSB^2 to the error power. Against the 0.007 LSB^2 of the
+line without echo (the smallest error without the tail in the runs below) that
+is 0.33 dB, inside the 0.5 dB allowed, and on every other line it is less. The
+worst case needs every rounding of many pairs to fall the same way, so a
+typical offset is well below it.
+
+When sat26 clips the step of k_p (the exact sum lies outside the 26-bit range),
+w_p is t_p[s] for that phase, so t_p does not run away from k_p * u. The update
+lands at the next slot start. If no slot follows (a lost strobe or STOP ends the
+phase first), it lands at the next slot start whenever that comes, and until
+then k_p and t_p read as before.
 
 The loaded gain is already the least-squares one, so the tail's LMS is there to
 follow drift. At the reset step 18 k_p can move by 28.6 LSB per second, far
@@ -625,7 +641,15 @@ end on from HOLD entry, either at the cable table's own level (as
 ``probe_init`` runs) or 10 dB below the echo. The line without echo has no
 ERLE, so its figure is the residual error power below 1 LSB^2, as in
 ``probe_init``, and it is given for each channel seed. The other rows give the
-largest loss of seeds 7, 11 and 13 in each column (``make twin-tail``).
+largest loss of seeds 7, 11 and 13 in each column (``make twin-tail``). The last
+column is the twin's run without the tail's LMS, which the register cannot
+select, because a ``TAIL_STEP`` of 0 is a step of 1 LSB.
+
+Every figure of the table is the twin's, whose echo canceller runs in double
+precision beside the fixed-point tail. ``probe_init`` measures the RTL on the
+same cables and seeds, and its figures differ from the twin's seed by seed. At
+the former reset step 15, for example, it gave 1.88 dB on the line without echo
+at seed 7, where the twin gives 0.55 dB.
 
 .. list-table:: Converged loss from the tail's LMS, far end on (dB)
    :header-rows: 1
@@ -635,7 +659,7 @@ largest loss of seeds 7, 11 and 13 in each column (``make twin-tail``).
      - 16
      - 17
      - 18
-     - LMS off
+     - no LMS (twin only)
    * - c_noecho, seed 7
      - 0.55
      - 0.18
@@ -700,7 +724,7 @@ largest loss of seeds 7, 11 and 13 in each column (``make twin-tail``).
      - 0.36
      - 0.09
      - 0.01
-     - 0.00
+     - -0.01
      - -0.01
 
 At the reset step 18 the line without echo loses at most 0.04 dB, and on the
