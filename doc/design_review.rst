@@ -26,6 +26,12 @@ Rows V1 to V4 come from the review of the architecture's revisions after the
 second build, the echo tail beyond the span and the gate on the DFE's MSE
 estimate, before their specification was written.
 
+Rows G1 to G9 come from a review of the change that widened the tail's gain to
+Q7.18 and moved the reset ``TAIL_STEP`` to 18, by a reviewer who had not written
+it. The reviewer stepped the specification's recursions by hand and with a small
+program of its own, checked the figures against the twin's rows, and read the
+register header and the reference model's register write, but no RTL.
+
 Rows E1 to E12 come from a review of the echo tail's specification by a reviewer
 who had not written it. The reviewer worked each case by number against the
 specification, with the cable tables and small programs of its own, and read no
@@ -494,7 +500,8 @@ arithmetic, and figures in the fixes name the run that measured them.
        c_tail meets by under 1 dB.
      - minor
      - The gain is k_p and adapts by sign-sign LMS with its own step
-       ``TAIL_STEP``. The reset step is 15, from the far-end rows of row E4.
+       ``TAIL_STEP``. The reset step is 18, from the far-end rows of row E4 and
+       the line without echo of row G1.
      - ``probe_init`` on every cable and three seeds with the tail on and off, and
        ``make twin-tail`` (far-end rows)
    * - E1
@@ -543,10 +550,11 @@ arithmetic, and figures in the fixes name the run that measured them.
        with a far end of 100 LSB rms and 1.7 dB at 300 LSB, against the 0.5 dB
        allowed.
      - moderate
-     - ``TAIL_STEP`` resets to 15. With the far end on, the tail's LMS then costs
-       at most 0.13 dB of converged ERLE on short, c_tail, c300_stub and c1000
-       at seed 7, against 0.37 dB at step 14 and 0.93 dB at 13 (``make
-       twin-tail``).
+     - ``TAIL_STEP`` resets to 18, after 15 at first (row G1). With the far end
+       on and seeds 7, 11 and 13, the twin's loss at step 18 rounds to 0.00 dB or
+       is a gain on short, c_tail, c300_stub and c1000, and is at most 0.04 dB on
+       the line without echo, against up to 0.36 dB and 1.43 dB at step 15
+       (``make twin-tail``).
      - ``make twin-tail`` (far-end rows), and ``probe_init`` on every cable and
        three seeds with the tail on and off
    * - E5
@@ -608,13 +616,15 @@ arithmetic, and figures in the fixes name the run that measured them.
        L + 32867 leaves it undefined.
      - the model's directed checks in ``make model-test``
    * - E11
-     - A small ``TAIL_STEP`` (0 to about 4) drives k_p into its 24-bit limit, while
+     - A small ``TAIL_STEP`` (0 to about 4) drives k_p into its limit of 128 LSB
+       (26 bits since row G1), while
        t_p keeps adding the step times u and leaves k_p * u, by up to 67 LSB over
        200,000 slots at pole 5.
      - minor
      - When the step of k_p saturates, t_p's correction of that slot is skipped
        for that phase.
-     - the model's directed checks in ``make model-test``
+     - the model's directed checks in ``make model-test``, and the EC unit
+       testbench, which compares k_p and t_p with its own model in every slot
    * - E12
      - A gate wait starts at the slot start where the CONVERGE timeout falls due.
        One section of the specification takes the timeout, because no wait was
@@ -623,6 +633,93 @@ arithmetic, and figures in the fixes name the run that measured them.
      - minor
      - One sentence in the gate's specification (CONVERGE and DATA): a wait that
        starts there wins, and the timeout stays due.
+     - none, a text fix
+   * - G1
+     - ``probe_init`` on the line without echo, far end transmitting, reset
+       ``TAIL_STEP`` 15. The residual error power after 50,000 symbols of LMS is
+       1.88 dB (seed 7) and 1.53 dB (seed 11) higher with the tail than without
+       it, against 0.5 dB allowed, because k_p walks on the far end's signal
+       alone and that line has almost no error to hide the walk in.
+     - moderate
+     - k_p gets two more fraction bits (26 bits, Q7.18), and t_p takes it as
+       k_p >>> 2, so the first product is unchanged. ``TAIL_STEP`` is bits 16 to
+       12, resets to 18, and 19 to 31 act as 18. At step 18 the twin loses at
+       most 0.04 dB on that line over three seeds.
+     - ``make twin-tail``, which fails when a far-end row at the reset step loses
+       more than 0.5 dB, and ``probe_init`` on c_noecho with seeds 7, 11 and 13,
+       not yet run on the RTL of this change. Until it is, the failure stays
+       listed in the known issues.
+   * - G2
+     - The register header kept the 4-bit field. ``HEK_SET(HEK_TAIL_STEP, 18)``
+       gives 0x2000, which is ``TAIL_STEP`` 2, a step 65,536 times the intended
+       one that drives k_p into its limit (row E11). The header's reset value and
+       the ``HEK_TAIL_GAIN`` bits were stale too, and the reference model masks
+       its register write with the same constant.
+     - moderate
+     - The header has ``HEK_TAIL_STEP_MASK`` 0x0001F000, ``HEK_TAIL_RESET``
+       0x00012105 and ``HEK_TAIL_GAIN`` as bits 25 to 10 of k_p. The reference
+       model must take the wider field and k_p's two bits as well.
+     - the register unit testbench, which compares the header's masks and reset
+       values with its own map, reads the reset value 0x00012105, and writes and
+       reads every ``TAIL_STEP`` from 0 to 31 and bit 16 alone. The top-level
+       tail tests, which read ``HEK_TAIL_GAIN`` against the model, were not run on
+       this change.
+   * - G3
+     - The bound of t_p against k_p * u grows with 1 / (1 - r). At pole 15 it is
+       1,536 units of 2^-16 LSB (0.023 LSB), six steps of t_p >>> 8, and the
+       specification gave neither the figure nor why it is acceptable.
+     - minor
+     - The specification gives 0.023 LSB at pole 15 and its most added error
+       power, 5.5e-4 LSB^2, which is 0.33 dB on the line without echo.
+     - none, a text fix. No simulation runs a slow pole.
+   * - G4
+     - The bound left out the rounding of u's own decay, which k_p carries into
+       t_p as up to |k_p| units of 2^-16 LSB per pair. Pole 5, k_p at 24 LSB, no
+       LMS, ``PN_SEED`` 0x0089: t_p leaves k_p * u by 154 units, above the stated
+       128.
+     - minor
+     - The specification states the bound against an exactly decayed u, and
+       (3 + |k_p|) * 2^-16 / (1 - r) LSB against the block's own u.
+     - none, a text fix
+   * - G5
+     - The table of far-end losses gave 0.00 dB for c1000 10 dB below at step 18,
+       where the twin's rows give -0.01 dB on all three seeds.
+     - minor
+     - The cell reads -0.01.
+     - ``make twin-tail``
+   * - G6
+     - The table of far-end losses, said to run at ``probe_init``'s level, reads
+       as if it were the test's. Its figures are the twin's, and they differ from
+       ``probe_init`` per seed: 0.55 dB at step 15 and seed 7 on the line without
+       echo, where ``probe_init`` measured 1.88 dB.
+     - minor
+     - The specification says that the figures are the twin's and that
+       ``probe_init`` measures the RTL, with that example.
+     - ``make twin-tail``, and ``probe_init`` on c_noecho (see row G1)
+   * - G7
+     - One step of ``HEK_TAIL_GAIN`` is 1,024 updates at step 18, and k_p moves
+       only about 224 of its units over 50,000 updates of random sign, so the
+       readback seldom changes. That values 19 to 31 act as 18 can then be seen
+       only with a residual of one sign over more than 2,000 slots.
+     - minor
+     - The EC unit testbench draws ``TAIL_STEP`` from 0 to 31 and compares k_p in
+       full and t_p with its own model in every slot, so a step taken as 19
+       shows in the next slot. A top-level directed case (``TAIL_STEP`` 31
+       against 18 and 17, with a residual of one sign, reading ``HEK_TAIL_GAIN``
+       every 1,024 slots) is not yet in the suite and is listed in the known
+       issues.
+     - the EC unit testbench
+   * - G8
+     - The table's column "LMS off" is the twin's run without the tail's LMS,
+       while a ``TAIL_STEP`` of 0 is a step of 1 LSB, not off.
+     - minor
+     - The column reads "no LMS (twin only)", and the text says why.
+     - none, a text fix
+   * - G9
+     - Rows V4 and E4 gave the reset step as 15 and row E11 the limit of k_p as
+       24 bits.
+     - minor
+     - The rows give the reset step 18 and the 26-bit k_p.
      - none, a text fix
 
 The review of rows H1 to H8 also checked cases that held. The master transmits the PCS symbols

@@ -63,7 +63,7 @@ module tb_hek_regs;
     define_reg(25, "HEK_DC_CFG", 8'h64, AccessRw, 32'h0000_000F, 32'h0000_000E);
     define_reg(26, "HEK_PEER", 8'h68, AccessRw, 32'h00FF_F3FF, 32'h0020_4224);
     define_reg(27, "HEK_DATA_GATE", 8'h6C, AccessRw, 32'h00FF_FFFF, 32'h0080_01B7);
-    define_reg(28, "HEK_TAIL", 8'h70, AccessRw, 32'h0000_F10F, 32'h0000_F105);
+    define_reg(28, "HEK_TAIL", 8'h70, AccessRw, 32'h0001_F10F, 32'h0001_2105);
     define_reg(29, "HEK_TAIL_GAIN", 8'h74, AccessRo, 32'hFFFF_FFFF, NoReset);
   endtask
 
@@ -368,7 +368,7 @@ module tb_hek_regs;
       8'h70: begin
         word[3:0]   = cfg.tail_pole;
         word[8]     = cfg.tail_en;
-        word[15:12] = cfg.tail_step;
+        word[16:12] = cfg.tail_step;
       end
       default: word = '0;
     endcase
@@ -549,6 +549,31 @@ module tb_hek_regs;
                    32'(values[v][23:16]));
     end
     check_all("after HEK_DATA_GATE writes");
+  endtask
+
+  // TAIL_STEP holds every value from 0 to 31, bit 16 included, and reads back as written
+  // even where the tail takes it as 18
+  task automatic test_tail_step();
+    logic [31:0] data;
+    logic [31:0] word;
+    for (int step = 0; step < 32; step++) begin
+      word = 32'h0000_0107 | (32'(step) << 12);
+      write_word(8'h70, word, 1'b0);
+      reference_write(8'h70, word);
+      read_word(8'h70, data, 1'b0);
+      expect_equal($sformatf("HEK_TAIL with TAIL_STEP %0d", step), data, word);
+      expect_equal($sformatf("TAIL_STEP %0d on cfg_o", step), 32'(cfg.tail_step), step);
+    end
+    write_word(8'h70, 32'h0001_0000, 1'b0);
+    reference_write(8'h70, 32'h0001_0000);
+    read_word(8'h70, data, 1'b0);
+    expect_equal("HEK_TAIL with bit 16 alone", data, 32'h0001_0000);
+    expect_equal("bit 16 alone on cfg_o", 32'(cfg.tail_step), 16);
+    write_word(8'h70, 32'hFFFE_FFFF, 1'b0);
+    reference_write(8'h70, 32'hFFFE_FFFF);
+    read_word(8'h70, data, 1'b0);
+    expect_equal("HEK_TAIL with every bit but 16", data, 32'h0000_F10F);
+    check_all("after TAIL_STEP writes");
   endtask
 
   task automatic test_commands();
@@ -917,6 +942,7 @@ module tb_hek_regs;
     test_unmapped();
     test_peer_live();
     test_data_gate_live();
+    test_tail_step();
     test_commands();
     test_interrupts();
     test_clear_collision();
