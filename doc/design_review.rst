@@ -553,8 +553,8 @@ arithmetic, and figures in the fixes name the run that measured them.
      - ``TAIL_STEP`` resets to 18, after 15 at first (row G1). With the far end
        on and seeds 7, 11 and 13, the twin's loss at step 18 rounds to 0.00 dB or
        is a gain on short, c_tail, c300_stub and c1000, and is at most 0.04 dB on
-       the line without echo, against up to 0.36 dB and 1.43 dB at step 15
-       (``make twin-tail``).
+       the line without echo, against up to 0.36 dB on those cables and 1.43 dB
+       on the line without echo at step 15 (``make twin-tail``).
      - ``make twin-tail`` (far-end rows), and ``probe_init`` on every cable and
        three seeds with the tail on and off
    * - E5
@@ -617,14 +617,12 @@ arithmetic, and figures in the fixes name the run that measured them.
      - the model's directed checks in ``make model-test``
    * - E11
      - A small ``TAIL_STEP`` (0 to about 4) drives k_p into its limit of 128 LSB
-       (26 bits since row G1), while
-       t_p keeps adding the step times u and leaves k_p * u, by up to 67 LSB over
-       200,000 slots at pole 5.
+       (26 bits since row G1), while t_p keeps adding the step times u and leaves
+       k_p * u, by up to 67 LSB over 200,000 slots at pole 5.
      - minor
      - When the step of k_p saturates, t_p's correction of that slot is skipped
        for that phase.
-     - the model's directed checks in ``make model-test``, and the EC unit
-       testbench, which compares k_p and t_p with its own model in every slot
+     - the model's directed checks in ``make model-test``
    * - E12
      - A gate wait starts at the slot start where the CONVERGE timeout falls due.
        One section of the specification takes the timeout, because no wait was
@@ -702,9 +700,9 @@ arithmetic, and figures in the fixes name the run that measured them.
        readback seldom changes. That values 19 to 31 act as 18 can then be seen
        only with a residual of one sign over more than 2,000 slots.
      - minor
-     - The EC unit testbench draws ``TAIL_STEP`` from 0 to 31 and compares k_p in
-       full and t_p with its own model in every slot, so a step taken as 19
-       shows in the next slot. A top-level directed case (``TAIL_STEP`` 31
+     - The EC unit testbench draws ``TAIL_STEP`` from 0 to 31, runs one attempt
+       above 18 in every run, and compares k_p in full and t_p with its own model
+       in every slot, so a step taken as anything but 18 shows in the next slot. A top-level directed case (``TAIL_STEP`` 31
        against 18 and 17, with a residual of one sign, reading ``HEK_TAIL_GAIN``
        every 1,024 slots) is not yet in the suite and is listed in the known
        issues.
