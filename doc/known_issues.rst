@@ -24,7 +24,10 @@ and reports them without failing.
        above the 0.5 dB that the test allows. The tail's sign-sign LMS moves k_p
        on the far end's signal alone there. Seed 13 loses 0.25 dB. The 0.5 dB
        rule is stated for ERLE, which this line does not have, so the test holds
-       the error power to it instead.
+       the error power to it instead. These figures are of the former reset
+       ``TAIL_STEP`` 15. The reset step is now 18, where the twin loses at most
+       0.04 dB on this line (``make twin-tail``), and the test has not yet been
+       run on the RTL with that step.
    * - ``make eq`` on the routed netlist of the tree with the echo tail
      - Equivalence checking of the routed netlist against the RTL ended without an
        answer after its budget of 3,600 s: 147 compare points were not decided,
@@ -69,20 +72,24 @@ Weaknesses
 - The unit testbenches were written by the designers of their units from the
   specification. Their expected values are independent code, but not an
   independent reading. The top-level tests and the reference model are.
-- The cell area is 98.9% of the limit by ``make synth`` (98,862 NAND2), against the
-  plan's estimate of about 87.6%. The echo tail (``hek_ectail``, 4,798 NAND2) took
-  nearly twice its budget of about 2,500. It was paid by savings in the lanes
+- The cell area is 99.2% of the limit by ``make synth`` (99,165 NAND2), against the
+  plan's estimate of about 87.6%, and past 99,000. The echo tail (``hek_ectail``,
+  5,043 NAND2) took about twice its budget of about 2,500. Savings in the lanes
   (the load pass doubles the head and adds twice the load constant, 727 NAND2)
-  and in the tail's own gain step, so the total stays under 99,000, but the
-  margin to that figure is 138 NAND2.
+  and in the tail's own gain step first kept the total at 98,862. The two more
+  bits of k_p and the fifth bit of ``TAIL_STEP`` then brought it to 99,165, with
+  245 NAND2 more in the tail and 58 in the other units, whose RTL did not change.
+  The margin to the limit is 835 NAND2. The same logic written with a separate
+  saturation arm for the loaded gain synthesized to 99,665, so the total can move
+  by several hundred NAND2 with RTL edits that leave the logic alone.
 - Synthesis aims at 85% of the period. At the full period it gives spare time back
   for area until its own layout estimate is just met, and the slack with ideal
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
-- With ideal clocks the slack of ``make synth`` is +0.40 ns. The thinnest paths are
-  the load constant in ``hek_ecctl`` (from the phase select through the ten-term
-  sum into ``load_q``), which measured +0.24 to +0.77 ns over several runs, and the
-  DFE's MSE (+0.11 to +0.82 ns), against about +1.3 ns for the lane ALU paths. They
-  move with small changes to the RTL elsewhere. The MSE gate's compare with
+- With ideal clocks the slack of ``make synth`` is +0.37 ns. The thinnest paths in
+  earlier runs were the load constant in ``hek_ecctl`` (from the phase select
+  through the ten-term sum into ``load_q``), which measured +0.24 to +0.77 ns
+  over several runs, and the DFE's MSE (+0.11 to +0.82 ns), against about +1.3 ns
+  for the lane ALU paths. They move with small changes to the RTL elsewhere. The MSE gate's compare with
   ``GATE_THR`` first sat in ``hek_dfe`` beside the estimate, and the MSE path then
   had -0.11 ns, so the compare sits in ``hek_probe``. These paths are the next
   ones to restructure.
@@ -150,6 +157,16 @@ Weaknesses
   point tail runs on the twin's double-precision echo canceller, and its LMS takes
   the sign of the twin's residual. Its PN-seed sweep and offset rows run
   channel seed 7 only.
+- No top-level test runs a ``TAIL_STEP`` above 18. The EC unit testbench runs one
+  attempt above 18 and compares k_p and t_p with its own model in every slot, but
+  the directed case at the top level (``TAIL_STEP`` 31 against 18 and 17 with a
+  residual of one sign, reading ``HEK_TAIL_GAIN`` every 1,024 slots) is not yet
+  in the suite.
+- No simulation of the RTL drives k_p into its 26-bit limit. The EC unit
+  testbench runs one attempt with a step of 1 to 1/4 LSB, but its residual is not
+  correlated with u, so k_p only walks and 0 of its LMS steps saturate. The
+  assertions of ``hek_ectail`` check every step of k_p against the saturated exact
+  sum, and the model's own checks cover the rule (``make model-test``).
 - The tail's initial figure on c1000_open depends on ``PN_SEED``. With the former
   reset value 0x7FFF it is 43.5 dB, below the 45 dB target, and over ten seeds
   it spreads from 43.5 to 52.5 dB, with four of the ten below 45 dB (``make

@@ -88,8 +88,8 @@ and `make eq` gave no answer within its budget on the tree with the tail.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | 98,862 NAND2 (98.9%), of which the echo tail 4,798 | `make synth` |
-| setup slack at 75 MHz, slow corner, before layout | not negative | +0.40 ns with ideal clocks and wires by fan-out, +2.01 ns by the synthesis estimate | `make synth` |
+| cell area | at most 100,000 NAND2 | 99,165 NAND2 (99.2%), of which the echo tail 5,043 | `make synth` |
+| setup slack at 75 MHz, slow corner, before layout | not negative | +0.37 ns with ideal clocks and wires by fan-out, +2.01 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 77.2 (77.4, 77.4), c300_stub 83.6 (82.7, 83.7), short 77.3 (77.2, 77.3), c_tail 64.3 (64.2, 64.3), c1000_open 48.0 (48.0, 48.0) dB with the echo tail; 31.8 dB on c1000_open without it | `make test TEST=probe_init CABLE=... SEED=...` |
 | ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.2 (61.0, 61.0), c300_stub 61.2 (61.3, 61.1), short 56.7 (57.6, 57.5), c_tail 56.6 (56.5, 56.4) dB with the tail, at most 0.47 dB below the same line without it; c1000_open has no far end, 47.9 (48.2, 47.1) dB with the line silent, listed | `make test TEST=probe_init CABLE=... SEED=...` |
