@@ -158,7 +158,9 @@ module tb_ec;
   int tdr_lag_expected;
   longint tdr_amp_expected;
 
-  // model of the echo tail, with the settings sampled at QUIET entry
+  // model of the echo tail, with the settings sampled at QUIET entry. k_p is Q7.18, and
+  // the estimate takes it as k_p >>> 2.
+  localparam int TailShiftSmallest = 18;
   bit model_enable;
   int model_pole;
   bit model_live;
@@ -169,6 +171,8 @@ module tb_ec;
   int tail_checks;
   int tail_updates;
   int tail_saturations;
+  int tail_clamped_updates;
+  int tail_step_next;
   bit quiet_entry_next;
 
   // planned ADC clips, by pair index in the attempt and phase
@@ -484,7 +488,7 @@ module tb_ec;
         gain = ((scaled * longint'(pole.norm)) >>> 3) + 4 * constant
             - 2 * (constant >>> pole.shift_a);
         if (pole.shift_b != 0) gain -= 2 * (constant >>> pole.shift_b);
-        model_gain[phase] = saturate(gain, 24);
+        model_gain[phase] = 4 * saturate(gain, 24);
       end
     end
 
@@ -500,12 +504,14 @@ module tb_ec;
       longint v;
       v = saturate((model_unit + 512) >>> 10, 14);
       for (int phase = 0; phase < 2; phase++) begin
-        model_state[phase] = saturate((model_gain[phase] * v) >>> 6, 28);
+        model_state[phase] = saturate(((model_gain[phase] >>> 2) * v) >>> 6, 28);
       end
       model_live = 1'b1;
     end
     if (model_live && attempt >= 32870) begin
       bit update;
+      int shift;
+      shift = int'(cfg.tail_step) < TailShiftSmallest ? int'(cfg.tail_step) : TailShiftSmallest;
       update = plan_of(s) == PlanFilter && plan_of(s - 1) == PlanFilter
           && (slot_phase[s-1] == PhConverge || slot_phase[s-1] == PhData)
           && !slot_freeze[s] && model_enable;
@@ -514,19 +520,20 @@ module tb_ec;
         longint w;
         sigma = update ? sign_of(slot_res[s-1][phase]) * sign_of(unit_before) : 0;
         if (sigma != 0) tail_updates++;
+        if (sigma != 0 && int'(cfg.tail_step) > TailShiftSmallest) tail_clamped_updates++;
         // a step of k_p that saturates leaves t_p without its correction
         begin
           longint gain_sum;
-          gain_sum = model_gain[phase] + sigma * (longint'(1) <<< (16 - int'(cfg.tail_step)));
-          model_gain[phase] = saturate(gain_sum, 24);
+          gain_sum = model_gain[phase] + sigma * (longint'(1) <<< (TailShiftSmallest - shift));
+          model_gain[phase] = saturate(gain_sum, 26);
           if (model_gain[phase] != gain_sum) begin
             sigma = 0;
             tail_saturations++;
           end
         end
-        w = saturate(model_state[phase] + sigma * (model_unit >>> cfg.tail_step), 28);
+        w = saturate(model_state[phase] + sigma * (model_unit >>> shift), 28);
         model_state[phase] = saturate(
-            tail_decay(w) + longint'(history(s + 1 - 97 - latency)) * model_gain[phase], 28);
+            tail_decay(w) + longint'(history(s + 1 - 97 - latency)) * (model_gain[phase] >>> 2), 28);
       end
     end
   endfunction
@@ -745,15 +752,20 @@ module tb_ec;
     if (s > 0) begin
       finish_slot(s - 1);
       tail_finish(s - 1);
-      check(longint'(tail_gain.k0) == model_gain[0] >>> 8
-            && longint'(tail_gain.k1) == model_gain[1] >>> 8, $sformatf(
+      check(longint'(tail_gain.k0) == model_gain[0] >>> 10
+            && longint'(tail_gain.k1) == model_gain[1] >>> 10, $sformatf(
             "tail gains %0d %0d, expected %0d %0d (slot %0d)",
             tail_gain.k0,
             tail_gain.k1,
-            model_gain[0] >>> 8,
-            model_gain[1] >>> 8,
+            model_gain[0] >>> 10,
+            model_gain[1] >>> 10,
             s - 1
             ));
+      for (int phase = 0; phase < 2; phase++) begin
+        check(longint'(u_ectail.gain_q[phase]) == model_gain[phase], $sformatf(
+              "tail k_%0d is %0d, expected %0d (slot %0d)", phase, u_ectail.gain_q[phase],
+              model_gain[phase], s - 1));
+      end
       tail_checks++;
       // u once it runs from slots, and t_p once it is set
       if (slot_index[s-1] >= 96 + latency && slot_phase[s-1] != PhIdle && slot_phase[s-1] != PhQuiet) begin
@@ -854,9 +866,10 @@ module tb_ec;
     converge_slot = -1;
 
     // QUIET first, whose entry samples the tail's settings and PN_SEED
-    cfg.tail_en = tail_on && draw(5) != 0;
+    cfg.tail_en = tail_on && (tail_step_next >= 0 || draw(5) != 0);
     cfg.tail_pole = 4'(draw(16));
-    cfg.tail_step = 4'(draw(16));
+    cfg.tail_step = tail_step_next >= 0 ? 5'(tail_step_next) : 5'(draw(32));
+    tail_step_next = -1;
     cfg.pn_seed = draw(4) == 0 ? '0 : 15'(draw(32768));
     quiet_entry_next = 1'b1;
     for (int slot_number = 0; slot_number < QuietSlots; slot_number++) begin
@@ -999,6 +1012,8 @@ module tb_ec;
     tail_checks = 0;
     tail_updates = 0;
     tail_saturations = 0;
+    tail_clamped_updates = 0;
+    tail_step_next = -1;
     quiet_entry_next = 1'b0;
     for (int tap = 0; tap < NumEcTaps; tap++) word[tap] = 0;
     for (int tap = 0; tap < 2 * EcSpan; tap++) begin
@@ -1039,7 +1054,10 @@ module tb_ec;
     for (int index = 0; index < 4; index++) begin
       run_slot(0, PhIdle, pick_length(), 1'b0, 1'b0);
     end
+    // The long attempt runs the tail with a coarse step, which moves k_p by whole LSB, and
+    // the third one with a step above 18, which must act as 18.
     hold_slots = 9;
+    tail_step_next = draw(3);
     run_attempt(60, 40, 500);
     hold_slots = 0;
     run_slot(0, PhIdle, 10, 1'b0, 1'b0);
@@ -1066,6 +1084,7 @@ module tb_ec;
     cfg.conv_latency = LatencyWidth'(latency);
     ctl.conv_latency = LatencyWidth'(latency);
     hold_slots = 3;
+    tail_step_next = 19 + draw(13);
     run_attempt(30, 20, 60);
     hold_slots = 0;
     run_slot(0, PhIdle, 10, 1'b0, 1'b0);
@@ -1096,7 +1115,10 @@ module tb_ec;
     $display("ec: readbacks %0d, worst wait %0d slots", read_done, read_worst);
     $display("ec: tail gains checked in %0d slots, %0d LMS steps, %0d of them saturated",
              tail_checks, tail_updates, tail_saturations);
+    $display("ec: %0d LMS steps with TAIL_STEP above %0d", tail_clamped_updates,
+             TailShiftSmallest);
     check(!tail_on || tail_updates > 0, "the tail's LMS took steps");
+    check(!tail_on || tail_clamped_updates > 0, "the tail's LMS took steps above 18");
     $display("ec: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "ec unit test failed");
     $finish;
