@@ -109,7 +109,7 @@ endif
 
 # unit testbenches: make unit, or make unit GROUP=ec (groups of dv/scripts/run_unit.sh);
 # make -j5 unit builds the groups side by side
-UNIT_GROUPS := probe ec front dfe regs
+UNIT_GROUPS := probe ec tail front dfe regs
 .PHONY: unit mutants
 unit: $(addprefix unit-,$(if $(GROUP),$(GROUP),$(UNIT_GROUPS)))
 unit-%:

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Build and run the unit testbenches of one unit group with Verilator
-# usage: run_unit.sh GROUP RTL_DIR BUILD_DIR    (GROUP: probe ec front dfe regs)
+# usage: run_unit.sh GROUP RTL_DIR BUILD_DIR    (GROUP: probe ec tail front dfe regs)
 set -euo pipefail
 group=$1
 rtl=$(cd "$2" && pwd)
@@ -37,6 +37,9 @@ case $group in
   ec)
     run tb_ec "lanes ecctl ectail ffe" "dv/unit/ec/tb_ec.sv" \
       "+seed=1 +latency=3 +dc=-500" "+seed=7 +latency=1 +window=0 +dc=900" ;;
+  tail)
+    run hek_ectail_tb "ectail" "dv/unit/tail/hek_ectail_tb.sv" \
+      "+seed=1 +verilator+seed+1" "+seed=2 +verilator+seed+2" ;;
   front)
     run hek_rxfront_tb "rxfront" "dv/unit/front/hek_rxfront_tb.sv" "+verilator+seed+1"
     run hek_ffe_tb "ffe" "dv/unit/front/hek_ffe_tb.sv" "+verilator+seed+1" ;;
