@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Draws the mutant lines with shuf on a fixed seed: 15 control and 15 data lines into a new
 # mutants.tsv, or with "add FIRST" the rows that bring each kind back to 15 after rows have
-# left, numbered from FIRST so that no id of a row that left is used again
+# left, numbered from FIRST so that no id of a row that left is used again, or with "unit NAME"
+# the share of a unit that came after the first draw, numbered from the next unused id
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 table=$here/mutants.tsv
@@ -37,8 +38,29 @@ case $mode in
     done
     [ -s "$work/drawn" ] || { echo "nothing to add"; exit 0; }
     ;;
+  unit)
+    [ -e "$table" ] || { echo "no mutants.tsv to add to" >&2; exit 1; }
+    unit=${2:?usage: draw.sh unit NAME}
+    grep -qP "^$unit\t" "$work/all" || { echo "$unit has no candidate lines" >&2; exit 1; }
+    if awk -F'\t' -v u="$unit" 'NR > 1 && $2 == u { found = 1 } END { exit !found }' "$table"; then
+      echo "$unit has rows already; later draws only add rows" >&2
+      exit 1
+    fi
+    next=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > last) last = n } END { print last + 1 }' "$table")
+    # The unit gets the rows that its lines would have drawn out of 15 per kind among every
+    # unit's lines, rounded, and at least one of a kind it has lines of.
+    for kind in control data; do
+      mine=$(grep -cP "^$unit\t.*\t$kind\$" "$work/all" || true)
+      every=$(grep -cP "\t$kind\$" "$work/all")
+      share=$(awk -v m="$mine" -v a="$every" 'BEGIN { s = int(15 * m / a + 0.5); if (m > 0 && s < 1) s = 1; print s }')
+      echo "$unit $kind: $mine of $every candidate lines, $share rows"
+      [ "$share" -gt 0 ] || continue
+      grep -P "^$unit\t.*\t$kind\$" "$work/all" |
+        shuf -n "$share" --random-source=<(seed "$unit-$kind") >> "$work/drawn"
+    done
+    ;;
   *)
-    echo "usage: draw.sh [add FIRST_ID]" >&2
+    echo "usage: draw.sh [add FIRST_ID | unit NAME]" >&2
     exit 2
     ;;
 esac

@@ -7,7 +7,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-UNITS = ["hek_probe", "hek_rxfront", "hek_lanes", "hek_ecctl", "hek_ffe", "hek_dfe", "hek_timing", "hek_regs"]
+UNITS = ["hek_probe", "hek_rxfront", "hek_lanes", "hek_ecctl", "hek_ectail", "hek_ffe", "hek_dfe", "hek_timing",
+         "hek_regs"]
 CONTROL_WORDS = re.compile(r"(\bif\b|\bcase\b|state|phase|valid|start|stop|enable|_en\b|count|timer|armed|pending|ready|busy|req|strobe|slot|hold|retries|cause|done|first|last|active|run|pulse|sel)", re.I)
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|function|endfunction|typedef|localparam|parameter|input|output|logic|hek_\w+_[te]\s|end\b|begin\b|else\s*begin\s*$|default:|assert|cover|\)|\(|always|initial)")
 
