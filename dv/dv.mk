@@ -125,9 +125,10 @@ unit-% mutants: export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file
 unit-% mutants: export USER_CPPFLAGS := -fpch-preprocess
 endif
 
-# the planted test bugs of dv/mutants, each against the test in its row
+# the planted test bugs of dv/mutants, each against the test in its row, or only the rows
+# named in MUTANTS (make mutants MUTANTS="M37 M38")
 mutants:
-	dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
+	dv/mutants/run.sh $(BUILD)/mutants $(JOBS) $(MUTANTS)
 
 # Studies on the double-precision twin (gcc -O2, no testbench)
 #   make twin-tail JOBS=3      echo tail beyond the span, every cable, three seeds, PN seeds, offset, far end

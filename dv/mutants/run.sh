@@ -1,11 +1,17 @@
 #!/usr/bin/env bash
-# Apply each mutant of mutants.tsv to a copy of rtl/ and run its test; a survivor fails
-# usage: run.sh BUILD_DIR [JOBS]
+# Apply each mutant of mutants.tsv, or only the ids given, to a copy of rtl/ and run its test;
+# a survivor fails
+# usage: run.sh BUILD_DIR [JOBS [ID...]]
 set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 build=$(mkdir -p "$1" && cd "$1" && pwd)
 jobs=${2:-2}
+only="${*:3}"
+for id in $only; do
+  awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { found = 1 } END { exit !found }' "$here/mutants.tsv" ||
+    { echo "no mutant $id in mutants.tsv"; exit 1; }
+done
 
 # a survivor is excused by a proof of equivalence named in its last column (proof:FILE,
 # run here and required to pass) or by a written waiver (waived:REASON, at most two)
@@ -42,7 +48,9 @@ export -f excuse run_one
 export here root build jobs
 
 # rows excused by a proof go first, because their proof runs after the build
-awk -F'\t' 'NR > 1 { print ($9 ~ /^proof:/ ? 0 : 1), $1, $8 }' "$here/mutants.tsv" |
+awk -F'\t' -v only="$only" '
+  BEGIN { for (i = split(only, ids, " "); i > 0; i--) wanted[ids[i]] = 1 }
+  NR > 1 && (only == "" || $1 in wanted) { print ($9 ~ /^proof:/ ? 0 : 1), $1, $8 }' "$here/mutants.tsv" |
   sort -s -k1,1n | cut -d' ' -f2- |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | sort > "$build/results"
 
