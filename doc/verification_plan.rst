@@ -40,8 +40,8 @@ Environment
      - the same DSP in double precision, to bound the fixed-point loss
    * - unit testbenches
      - ``dv/unit``
-     - the phase machine, the echo canceller core, the front end and FFE, the DFE,
-       the registers
+     - the phase machine, the echo canceller core, the echo tail, the front end and
+       FFE, the DFE, the registers
 
 Compared streams
 ----------------
@@ -185,6 +185,10 @@ its own reference code written from the specification and a cycle watchdog.
      - ``tb_ec``
      - every estimate, the correlation words, the load, DC seed, TDR, LMS and
        readback, over a short and a full correlation window
+   * - ``tail``
+     - ``hek_ectail_tb``
+     - u through the window products, k_p at the load and after every LMS step,
+       t_p where the lanes take it, cut slots, resets and every pole
    * - ``front``
      - ``hek_rxfront_tb``, ``hek_ffe_tb``
      - residual, DC loop, AGC, energy blocks, every FFE output, LMS and readback
@@ -195,6 +199,38 @@ its own reference code written from the specification and a cycle watchdog.
    * - ``regs``
      - ``tb_hek_regs``
      - every register and field, collisions, PSLVERR cases, the straddling access
+
+The echo tail's testbench drives ``hek_ectail`` alone. It stands in for the phase
+machine, the EC control, the front end and the FFE's multipliers with the port
+timing they have in ``hek_top``, which the testbench's first lines describe. Its
+reference is the echo tail section of the specification, written in the testbench
+with the formats as named widths. It reads k_p on ``gain_o`` in every cycle, t_0
+and t_1 in slot cycles 0 and 1 of every filter slot, where the lanes start their
+accumulators, and in every window slot it checks that the products of the
+multiplier requests are v[n] times the pair's two raw samples, which is how u is
+seen at the ports.
+
+A run goes through 23 attempts. One has the whole correlation window and the others
+shorten it by a jump of the slot index, as ``tb_ec`` does. Every pole loads a gain
+once, and the PN seeds include 0, 0x4000, 0x0089, 0x7FFF and 0x0001. The attempts
+drive raw samples that fill P_p to its limit and others that take K_p to its limit
+with P_p below it, residuals that push k_p into its limit and hold it there, PCS
+symbol runs that fill u and t_p, EC_FREEZE and TAIL_STEP that differ in slot cycle
+3 from the cycles around it, cut slots in the window, in the load and gain slots
+and in CONVERGE, resets in the window and in CONVERGE and during the warm start,
+a second QUIET entry, and ends by STOP, retrain, strobe loss and START or STOP
+between slots. Each end leaves an update pending that must land at the next slot
+start. The testbench counts what it reached and fails when a case is missing.
+``make unit GROUP=tail`` runs two seeds of about 630,000 cycles each, in 2 to 3
+seconds after a build of about a minute.
+
+Three things are not checked. The load's saturation of k_p cannot be reached at the
+ports, because the correlation part is at most 8,191 * 1,984 / 8 and the 19-bit
+C_p adds at most 4 * 2^18. No attempt makes u exactly 0, so sgn(u) = 0 is not
+reached, and the LMS steps with sigma 0 come from residuals of 0. In slot cycle 0
+of slot 0 of an attempt the unit still shows the previous attempt's k_p and clears
+it a cycle later. The specification sets k_p to 0 at slot 0 without naming the
+cycle, so the testbench accepts either value in that one cycle and counts it.
 
 Targets
 -------
@@ -222,7 +258,7 @@ test named beside it, and the README's results table names the make target.
 Mutants
 -------
 
-Thirty one-line faults are drawn once by ``dv/mutants/draw.sh``: 15 lines of
+Thirty one-line faults were drawn once by ``dv/mutants/draw.sh``: 15 lines of
 control logic and 15 of datapath, chosen with ``shuf`` on a fixed seed from every
 line of the units that can take a fault, each fault being the first operator of
 ``dv/mutants/operators.txt`` that applies to the line. These are deliberate test
@@ -237,6 +273,41 @@ A survivor is excused by a proof of equivalence named in its last column, which
 there may be two at most. The classifier of control and datapath lines is a word
 list, so a few reset-branch lines were drawn as control. Their faults change only
 a reset value that is overwritten before it is read.
+
+A unit that came after the first draw gets its share with ``draw.sh unit NAME``.
+For each kind it draws the number of rows that the unit's lines would have drawn
+out of 15 among the lines of every unit, rounded, and at least one of a kind it
+has lines of. The draw uses ``shuf`` on a seed made from the unit's name, the rows
+are numbered from the next unused id, and they run against the unit's group in
+``dv/mutants/tests.txt``. ``hek_ectail`` has 58 of the 442 control lines and 53 of
+the 325 data lines, so it got two rows of each kind, M37 to M40, which were
+committed before they first ran. ``make mutants MUTANTS="M37 M38"`` runs only the
+rows named.
+
+.. list-table:: Rows of ``hek_ectail`` (``make mutants MUTANTS="M37 M38 M39 M40"``)
+   :header-rows: 1
+
+   * - row
+     - line, kind and operator
+     - result
+   * - M37
+     - 71, data, ``sub_add`` on ``width - 1`` of a saturation limit
+     - killed, k_p wrong after the load
+   * - M38
+     - 221, control, ``ge_gt`` on ``cycle >= Cycle3``
+     - killed, k_p wrong after the load
+   * - M39
+     - 389, data, ``one_zero`` on ``decay = 1'b1``
+     - killed, window products not v[n] times the samples
+   * - M40
+     - 643, control, ``ne_eq`` on ``pole.shift_b != '0``
+     - killed by the unit's own assertion ``a_sum_exact`` only
+
+Line 643 lies in the unit's assertion model, which synthesis does not see, so M40
+changes the exact sum that ``a_sum_exact`` compares the adder with, and the
+assertion fails in the first warm start. The testbench's own checks pass with this
+fault (both seeds run with ``+verilator+noassert``). The candidate list takes lines
+inside ``ifndef SYNTHESIS`` blocks like any other.
 
 Corner cases
 ------------
