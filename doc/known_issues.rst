@@ -55,7 +55,8 @@ Features not built yet
        holds a correlation sum within 27 bits at the load pass, which the
        requirements' bound on the period sum gives and an assertion checks in
        simulation. The echo tail (``hek_ectail``) has no proof of its own, and its
-       arithmetic is checked by the EC unit testbench and the top-level tests. The LOAD and HOLD bounds are proved under
+       arithmetic is checked by its own unit testbench, the EC unit testbench and
+       the top-level tests. The LOAD and HOLD bounds are proved under
        an assumption on the block results of ``hek_rxfront`` (at most one a slot,
        and the next within 64 slots), which is checked in simulation only.
    * - gate-level tests beyond reset
@@ -68,7 +69,9 @@ Weaknesses
 
 - The unit testbenches were written by the designers of their units from the
   specification. Their expected values are independent code, but not an
-  independent reading. The top-level tests and the reference model are.
+  independent reading. The top-level tests and the reference model are, and so is
+  the echo tail's testbench, which was written from the specification and its
+  neighbours' port timing without the unit's body.
 - The cell area is 98.9% of the limit by ``make synth`` (98,862 NAND2), against the
   plan's estimate of about 87.6%. The echo tail (``hek_ectail``, 4,798 NAND2) took
   nearly twice its budget of about 2,500. It was paid by savings in the lanes
@@ -225,6 +228,24 @@ Weaknesses
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish.
+- M40 is killed only by ``hek_ectail``'s own assertion ``a_sum_exact``, because its
+  line lies in the assertion model inside ``ifndef SYNTHESIS``. The tail's unit
+  testbench passes with it when assertions are off. ``mutate.py`` offers such lines
+  like any other, so a later draw can again land on checking code.
+- ``draw.sh add`` brings each kind back to 15 rows, but the table now holds 17 of
+  each with the rows of ``hek_ectail``. Rows that leave are therefore replaced only
+  once three of one kind have left.
+- ``hek_ectail`` reads the FFE's product sum later than the cycle after its request
+  and relies on the FFE holding the sum until the next request. The comment on
+  ``hek_mul_req_t`` says only that the sum comes a cycle after the request. With
+  another value on the sum after that cycle, the tail's unit testbench saw k_1
+  wrong after the load, so it holds the sum as the FFE does.
+- In slot cycle 0 of slot 0 of an attempt ``hek_ectail`` still shows the previous
+  attempt's k_p on its gain port and clears it a cycle later. The specification
+  sets k_p to 0 at slot 0 without naming the cycle, and says that k_p changes only
+  at slot boundaries. A ``HEK_TAIL_GAIN`` read that takes the port's value in that
+  cycle would return the old gain. The tail's unit testbench accepts either value
+  there.
 - The DFE and timing unit testbenches repeat the same checking and random number
   helpers, which could be shared.
 - The equalizer checks of ``make model-test`` repeat the same start-up sequence of
