@@ -448,7 +448,9 @@ arithmetic, and figures in the fixes name the run that measured them.
        assertions that a loan never meets an FFE pass.
      - ``tail_exact`` (bit-exact against the model through LOAD, CONVERGE and DATA
        in slave mode at +100 and -100 ppm, with 9-cycle slots, and readback of
-       ``HEK_TAIL_GAIN``), ``tail_freeze``, ``tail_reset`` and the EC unit testbench
+       ``HEK_TAIL_GAIN``), ``tail_freeze``, ``tail_reset``, the EC unit testbench
+       and the echo tail's unit testbench (t_p from its product, and no multiplier
+       request in CONVERGE or DATA)
    * - V2
      - A gate that holds DATA until the MSE estimate is below a threshold can stop
        a link that works. A master that converges to 21.5 dB, error-free with a
@@ -535,8 +537,9 @@ arithmetic, and figures in the fixes name the run that measured them.
      - The warm start follows the symbols actually sent, so a seed of 0 has the
        warm start of 0x4000, and an RTL that steps back starts from 0x4000.
      - ``tail_freeze`` (``PN_SEED`` 0 written by the test, bit-exact against the
-       model), the EC unit testbench, and ``make twin-tail`` (PN-seed sweep, where 0x0000 and 0x4000 give the same
-       rows)
+       model), the EC unit testbench, the echo tail's unit testbench (u through the
+       window products with seeds 0 and 0x4000), and ``make twin-tail`` (PN-seed
+       sweep, where 0x0000 and 0x4000 give the same rows)
    * - E4
      - The tail's sign-sign noise with the far end transmitting was never measured.
        Worked out for step 14 on short it costs about 0.6 dB of converged ERLE
