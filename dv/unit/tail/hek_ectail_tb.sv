@@ -84,11 +84,9 @@ module hek_ectail_tb;
   typedef enum int {
     EndStop,
     EndRetrain,
-    EndCut,
     EndStrobeLoss,
     EndStopBetween,
-    EndStartBetween,
-    EndReset
+    EndStartBetween
   } end_mode_e;
 
   typedef struct {
@@ -270,7 +268,7 @@ module hek_ectail_tb;
 
   // slot timing as the probe derives it
   int slot_no = -1;
-  int scyc = 0;
+  int slot_cycle = 0;
   bit pair_bit = 1'b0;
   bit phase1_last = 1'b0;
   int index_counter = 16'hFFFF;
@@ -362,7 +360,7 @@ module hek_ectail_tb;
     end else begin \
       failed++; \
       if (failed <= 30 || debug) $display("ERROR at %0t (slot %0d index %0d cycle %0d): %s", \
-          $time, slot_no, cur_index, scyc, $sformatf message); \
+          $time, slot_no, cur_index, slot_cycle, $sformatf message); \
     end
 
   function automatic int x_of(int number);
@@ -725,10 +723,10 @@ module hek_ectail_tb;
     phase1_last = 1'b0;
     if (slot_start_now) begin
       if (have_slot) end_window_check();
-      scyc = 0;
+      slot_cycle = 0;
       begin_slot();
     end else begin
-      if (scyc < 15) scyc++;
+      if (slot_cycle < 15) slot_cycle++;
       ctl.attempt_start = 1'b0;
       ctl.converge_start = 1'b0;
       ctl.energy_restart = 1'b0;
@@ -739,13 +737,13 @@ module hek_ectail_tb;
       restart_pairing = 1'b0;
     end
     slot.slot_start = slot_start_now;
-    slot.slot_cycle = 4'(scyc);
+    slot.slot_cycle = 4'(slot_cycle);
     slot.strobe = strobe;
     slot.phase = pair_bit;
     if (strobe) begin
       if (pair_bit) begin
         phase1_last = 1'b1;
-        cur_cut = scyc < 8;
+        cur_cut = slot_cycle < 8;
       end
       pair_bit = !pair_bit;
     end
@@ -780,7 +778,7 @@ module hek_ectail_tb;
     // EC_FREEZE and TAIL_STEP around slot cycle 3
     begin
       int part;
-      part = scyc < LmsCycle ? 0 : scyc == LmsCycle ? 1 : 2;
+      part = slot_cycle < LmsCycle ? 0 : slot_cycle == LmsCycle ? 1 : 2;
       cfg.ec_freeze = freeze_value[part];
       cfg.tail_step = StepWidth'(step_value[part]);
     end
@@ -792,28 +790,28 @@ module hek_ectail_tb;
     end
 
     // hek_ecctl's tail control
-    if (scyc <= PassLastCycle) begin
+    if (slot_cycle <= PassLastCycle) begin
       tail_ctl.symbol = hek_sym_t'(x_of(slot_no - 97 - ctl_latency));
       tail_ctl.symbol_next = hek_sym_t'(x_of(slot_no - 96 - ctl_latency));
     end else begin
       tail_ctl.symbol = hek_sym_t'(x_of(slot_no - 96 - ctl_latency));
       tail_ctl.symbol_next = hek_sym_t'(x_of(slot_no - 95 - ctl_latency));
     end
-    if (scyc == 1) begin
+    if (slot_cycle == 1) begin
       tail_ctl.correlate = cur_window;
       tail_ctl.window_first = cur_window && cur_index == model_latency + WindowFirst + 1;
     end
-    case (scyc)
+    case (slot_cycle)
       1: tail_ctl.sample = AdcWidth'(y_prev[0]);
       2: tail_ctl.sample = AdcWidth'(y_prev[1]);
       default: tail_ctl.sample = AdcWidth'(draw(1 << AdcWidth));
     endcase
-    if (load1_due && (scyc == 9 || slot_start_now)) begin
+    if (load1_due && (slot_cycle == 9 || slot_start_now)) begin
       tail_ctl.load1 = ConstWidth'(load1_value);
       load_const[1] = load1_value;
       load1_due = 1'b0;
     end
-    if (cur_in_attempt && cur_index == model_latency + SumSlot && scyc == 8) begin
+    if (cur_in_attempt && cur_index == model_latency + SumSlot && slot_cycle == 8) begin
       longint constant;
       for (int phase = 0; phase < 2; phase++) begin
         constant = draw(5) == 0 ? (draw(2) == 0 ? -(longint'(1) <<< (ConstWidth - 1))
@@ -828,7 +826,7 @@ module hek_ectail_tb;
       end
     end
     loaded = cur_in_attempt && cur_phase == PhLoad && cur_index == model_latency + LoadSlot
-        && scyc == LoadedCycle && !cur_cut_planned;
+        && slot_cycle == LoadedCycle && !cur_cut_planned;
 
     // hek_rxfront's residuals
     resid = '0;
@@ -840,7 +838,7 @@ module hek_ectail_tb;
       void'(deliveries.pop_front());
     end
 
-    if (scyc == LmsCycle && have_slot) lms_decide();
+    if (slot_cycle == LmsCycle && have_slot) lms_decide();
   endfunction
 
   // outputs of this cycle
@@ -861,12 +859,12 @@ module hek_ectail_tb;
       checks_gain++;
     end
     // the lanes start their accumulators with t_0 in slot cycle 0 and with t_1 in cycle 1
-    if (attempt_on && is_filter(cur_phase, cur_index) && !cur_cut_planned && scyc <= 1) begin
+    if (attempt_on && is_filter(cur_phase, cur_index) && !cur_cut_planned && slot_cycle <= 1) begin
       longint seen;
       longint expected;
-      seen = scyc == 0 ? longint'(start.t0) : longint'(start.t1);
-      expected = state[scyc] >>> StartLsb;
-      `CHECK(seen == expected, ("start of phase %0d is %0d, expected t_p >>> 8 = %0d", scyc, seen,
+      seen = slot_cycle == 0 ? longint'(start.t0) : longint'(start.t1);
+      expected = state[slot_cycle] >>> StartLsb;
+      `CHECK(seen == expected, ("start of phase %0d is %0d, expected t_p >>> 8 = %0d", slot_cycle, seen,
              expected))
       checks_start++;
     end
@@ -1027,7 +1025,7 @@ module hek_ectail_tb;
     // the probe's reset state
     phase1_last = 1'b0;
     pair_bit = 1'b0;
-    scyc = 0;
+    slot_cycle = 0;
     index_counter = 16'hFFFF;
     phase_plan = PhIdle;
     cur_phase = PhIdle;
