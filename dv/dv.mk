@@ -109,7 +109,7 @@ endif
 
 # unit testbenches: make unit, or make unit GROUP=ec (groups of dv/scripts/run_unit.sh);
 # make -j5 unit builds the groups side by side
-UNIT_GROUPS := probe ec front dfe regs
+UNIT_GROUPS := probe ec tail front dfe regs
 .PHONY: unit mutants
 unit: $(addprefix unit-,$(if $(GROUP),$(GROUP),$(UNIT_GROUPS)))
 unit-%:
@@ -125,9 +125,10 @@ unit-% mutants: export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file
 unit-% mutants: export USER_CPPFLAGS := -fpch-preprocess
 endif
 
-# the planted test bugs of dv/mutants, each against the test in its row
+# the planted test bugs of dv/mutants, each against the test in its row, or only the rows
+# named in MUTANTS (make mutants MUTANTS="M37 M38")
 mutants:
-	dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
+	dv/mutants/run.sh $(BUILD)/mutants $(JOBS) $(MUTANTS)
 
 # Studies on the double-precision twin (gcc -O2, no testbench)
 #   make twin-tail JOBS=3      echo tail beyond the span, every cable, three seeds, PN seeds, offset, far end
