@@ -745,6 +745,8 @@ until slot 0 of the next attempt. A later cut slot makes no update and leaves
 k_p as it is. The attempt ends at the next slot start in either case, so u and t_p
 are not used again. k_p is set to 0 at slot 0 of every attempt, and after a
 failed attempt, STOP or link loss it keeps its value until then. It resets to 0.
+The clear lands in slot cycle 1 of slot 0, so in slot cycle 0 of that slot k_p
+and ``HEK_TAIL_GAIN`` may still show the previous attempt's gain.
 
 Registers and readback
 ^^^^^^^^^^^^^^^^^^^^^^

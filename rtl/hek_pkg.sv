@@ -430,6 +430,8 @@ package hek_pkg;
 
   // The echo tail borrows the FFE's two multipliers from PROBE to LOAD. Each product
   // is a[i] * b[i], and the FFE returns their sum a cycle after a valid request.
+  // The sum then holds until the next request, because the FFE runs no pass while
+  // it lends the multipliers, and the tail reads it a few cycles late.
   typedef struct packed {
     logic valid;
     logic signed [FfeCoefWidth-1:0] a1;
