@@ -16,7 +16,7 @@ module hek_ectail_tb;
   import hek_pkg::*;
   import hek_ec_pkg::*;
 
-  // tail formats: u Q8.16, v Q8.6, k_p Q7.16, t_p Q11.16, est and HEK_TAIL_GAIN with 8 fraction bits
+  // tail formats: u Q8.16, v Q8.6, k_p Q7.18, t_p Q11.16, est and HEK_TAIL_GAIN with 8 fraction bits
   localparam int UnitWidth = 24;
   localparam int UnitFrac = 16;
   localparam int VWidth = 14;
@@ -25,16 +25,20 @@ module hek_ectail_tb;
   localparam int ScaledWidth = 14;
   localparam int ScaledShift = 16;
   localparam int NormShift = 3;
-  localparam int GainWidth = 24;
-  localparam int GainFrac = 16;
+  localparam int GainWidth = 26;
+  localparam int GainFrac = 18;
+  localparam int LoadGainWidth = 24;
   localparam int StateWidth = 28;
   localparam int StateFrac = 16;
   localparam int ReadFrac = 8;
   localparam int VShift = UnitFrac - VFrac;
-  localparam int StateFirstShift = GainFrac + VFrac - StateFrac;
+  localparam int LoadShift = GainWidth - LoadGainWidth;
+  localparam int GainDrop = GainFrac - StateFrac;
+  localparam int StateFirstShift = GainFrac - GainDrop + VFrac - StateFrac;
   localparam int GainReadLsb = GainFrac - ReadFrac;
   localparam int StartLsb = StateFrac - ReadFrac;
   localparam int StepWidth = TailStepWidth;
+  localparam int StepMax = GainFrac;
   localparam int ConstWidth = LoadConstWidth;
 
   // schedule of an attempt, in slots after the converter latency L
@@ -80,6 +84,13 @@ module hek_ectail_tb;
     ResidPush
   } resid_mode_e;
 
+  // TAIL_STEP in slot cycle 3: any value, mostly 0 to 2, or 16 to 31
+  typedef enum int {
+    StepAny,
+    StepCoarse,
+    StepFine
+  } step_mode_e;
+
   // how an attempt ends
   typedef enum int {
     EndStop,
@@ -104,6 +115,7 @@ module hek_ectail_tb;
     longint steer_target;
     symbol_mode_e symbols;
     resid_mode_e resid;
+    step_mode_e steps;
     int cut_at;
     int cut_length;
     int reset_at;
@@ -263,6 +275,7 @@ module hek_ectail_tb;
   longint load_const[2];
   bit state_valid = 1'b0;
   bit pending = 1'b0;
+  int pending_step = 0;
   bit gain_undefined = 1'b0;
   logic [14:0] pn_state = '0;
 
@@ -323,6 +336,7 @@ module hek_ectail_tb;
   longint steer_target = 0;
   symbol_mode_e symbol_mode = SymbolRandom;
   resid_mode_e resid_mode = ResidRandom;
+  step_mode_e step_mode = StepAny;
   int run_symbol = 1;
   int run_left = 0;
   int push_sign = 1;
@@ -340,7 +354,13 @@ module hek_ectail_tb;
   int count_state_saturated = 0;
   int count_unit_saturated = 0;
   int count_sigma[3];
+  int count_step_used[1 << StepWidth];
+  int count_fine_reads = 0;
   int count_clipped = 0;
+  int count_clipped_high = 0;
+  int count_clipped_low = 0;
+  int count_held_high = 0;
+  int count_held_low = 0;
   int count_lands = 0;
   int count_dropped = 0;
   int count_freeze_skip = 0;
@@ -394,12 +414,10 @@ module hek_ectail_tb;
     result = ((scaled * longint'(PoleNorm[model_pole])) >>> NormShift) + 4 * constant
         - 2 * (constant >>> a);
     if (b != 0) result -= 2 * (constant >>> b);
-    if (result != saturate(result, GainWidth)) count_gain_saturated_at_load++;
-    if (debug) begin
-      $display("gain %0d: P %0d K %0d C %0d k %0d", phase, sum, scaled, constant,
-               saturate(result, GainWidth));
-    end
-    return saturate(result, GainWidth);
+    if (result != saturate(result, LoadGainWidth)) count_gain_saturated_at_load++;
+    result = saturate(result, LoadGainWidth) <<< LoadShift;
+    if (debug) $display("gain %0d: P %0d K %0d C %0d k %0d", phase, sum, scaled, constant, result);
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -468,6 +486,12 @@ module hek_ectail_tb;
     // what the slot that ended leaves: its LMS update and, in slot L + 32867, the gain
     if (pending) begin
       if (!prev_cut) begin
+        for (int phase = 0; phase < 2; phase++) begin
+          if (pending_step > StepMax
+              && (gain_next[phase] >>> GainReadLsb) != (gain_k[phase] >>> GainReadLsb)) begin
+            count_fine_reads++;
+          end
+        end
         gain_k = gain_next;
         carry = carry_next;
         count_lands++;
@@ -553,7 +577,7 @@ module hek_ectail_tb;
     // t_p[s]
     if (model_on && cur_index == latency + StateSlot) begin
       for (int phase = 0; phase < 2; phase++) begin
-        moved = (gain_k[phase] * v_of(unit)) >>> StateFirstShift;
+        moved = ((gain_k[phase] >>> GainDrop) * v_of(unit)) >>> StateFirstShift;
         state[phase] = saturate(moved, StateWidth);
         if (state[phase] != moved) count_state_saturated++;
       end
@@ -562,7 +586,7 @@ module hek_ectail_tb;
     end else if (state_valid && cur_index > latency + StateSlot) begin
       for (int phase = 0; phase < 2; phase++) begin
         moved = decay(carry[phase], model_pole)
-            + ((longint'(x_of(slot_no - 97 - latency)) * gain_k[phase]) <<< (StateFrac - GainFrac));
+            + longint'(x_of(slot_no - 97 - latency)) * (gain_k[phase] >>> GainDrop);
         state[phase] = saturate(moved, StateWidth);
         if (state[phase] != moved) count_state_saturated++;
       end
@@ -573,6 +597,8 @@ module hek_ectail_tb;
   // the LMS decision of slot cycle 3, which lands at the next slot start
   function automatic void lms_decide();
     int step;
+    int shift;
+    bit moved_any;
     if (!attempt_on || !model_on || !prev_in_attempt) return;
     if (!is_filter(cur_phase, cur_index) || !is_filter(prev_phase, prev_index)) return;
     if (!(pair_phase_prev inside {PhConverge, PhData})) return;
@@ -585,24 +611,33 @@ module hek_ectail_tb;
       return;
     end
     step = int'(cfg.tail_step);
+    shift = step < StepMax ? step : StepMax;
     if (step_value[1] != step_value[0] || step_value[1] != step_value[2]) count_step_differs++;
+    moved_any = 1'b0;
     for (int phase = 0; phase < 2; phase++) begin
       longint sigma;
       longint moved;
       sigma = sign_of(res_prev[phase]) * sign_of(unit_prev);
       count_sigma[sigma+1]++;
-      moved = gain_k[phase] + sigma * (longint'(1) <<< (GainFrac - step));
+      moved = gain_k[phase] + sigma * (longint'(1) <<< (GainFrac - shift));
       gain_next[phase] = saturate(moved, GainWidth);
       if (gain_next[phase] != moved) begin
         // a clipped step of k_p leaves t_p without its correction
         carry_next[phase] = state[phase];
         count_clipped++;
+        if (moved > 0) count_clipped_high++;
+        else count_clipped_low++;
+        if (gain_k[phase] == gain_next[phase] && moved > 0) count_held_high++;
+        if (gain_k[phase] == gain_next[phase] && moved < 0) count_held_low++;
       end else begin
         carry_next[phase] = saturate(
-            state[phase] + sigma * ((unit <<< (StateFrac - UnitFrac)) >>> step), StateWidth);
+            state[phase] + sigma * ((unit <<< (StateFrac - UnitFrac)) >>> shift), StateWidth);
+        if (sigma != 0) moved_any = 1'b1;
       end
     end
+    if (moved_any) count_step_used[step]++;
     pending = 1'b1;
+    pending_step = step;
   endfunction
 
   function automatic void begin_slot();
@@ -662,10 +697,12 @@ module hek_ectail_tb;
       step_value[part] = draw(1 << StepWidth);
     end
     if (cur_cut_planned) freeze_value[1] = 1'b0;
-    if (resid_mode == ResidPush) begin
-      freeze_value[1] = draw(10) == 0;
-      step_value[1] = draw(4) == 0 ? draw(1 << StepWidth) : 0;
-    end
+    if (resid_mode == ResidPush) freeze_value[1] = draw(10) == 0;
+    case (step_mode)
+      StepCoarse: step_value[1] = draw(4) == 0 ? draw(1 << StepWidth) : draw(3);
+      StepFine: step_value[1] = 16 + draw(16);
+      default: ;
+    endcase
   endfunction
 
   // the window products of slot s against y[s - 1][p] * v[s - 1]
@@ -1100,6 +1137,7 @@ module hek_ectail_tb;
     steer_target = a.steer_target;
     symbol_mode = a.symbols;
     resid_mode = a.resid;
+    step_mode = a.steps;
     push_sign = 1;
     run_left = 0;
     enter_quiet(a, entered);
@@ -1209,6 +1247,7 @@ module hek_ectail_tb;
     a.steer_target = 0;
     a.symbols = SymbolRandom;
     a.resid = ResidRandom;
+    a.steps = StepAny;
     a.cut_at = -1;
     a.cut_length = 9;
     a.reset_at = -1;
@@ -1230,6 +1269,7 @@ module hek_ectail_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("debug=%d", debug)) debug = 1'b0;
     count_sigma = '{0, 0, 0};
+    foreach (count_step_used[step]) count_step_used[step] = 0;
     for (int pole = 0; pole < 16; pole++) count_pole_loaded[pole] = 0;
     product_sum = '{0, 0};
     gain_k = '{0, 0};
@@ -1302,6 +1342,7 @@ module hek_ectail_tb;
         2: begin
           // k_p pushed into its limit and held there, then back, with slow symbol runs
           a.resid = ResidPush;
+          a.steps = StepCoarse;
           a.symbols = SymbolRuns;
           a.converge_slots = 400;
           a.data_slots = 500;
@@ -1347,9 +1388,18 @@ module hek_ectail_tb;
     a = default_attempt();
     a.pole = 15;
     a.resid = ResidPush;
+    a.steps = StepCoarse;
     a.symbols = SymbolRuns;
     a.converge_slots = 500;
     a.data_slots = 600;
+    plan.push_back(a);
+
+    // k_p pushed by the smallest steps until they show in the readback, TAIL_STEP 16 to 31
+    a = default_attempt();
+    a.resid = ResidPush;
+    a.steps = StepFine;
+    a.converge_slots = 3000;
+    a.data_slots = 2000;
     plan.push_back(a);
 
     // a reset while the warm start runs in QUIET, then an attempt
@@ -1378,6 +1428,11 @@ module hek_ectail_tb;
     $display("tail: LMS sigma -1/0/+1 %0d/%0d/%0d, %0d clipped, %0d landed (%0d after the attempt), %0d dropped by a cut",
              count_sigma[0], count_sigma[1], count_sigma[2], count_clipped, count_lands,
              count_late_lands, count_dropped);
+    $display("tail: clipped high %0d (%0d at the limit), low %0d (%0d at the limit), readback moved by TAIL_STEP 19 to 31 %0d",
+             count_clipped_high, count_held_high, count_clipped_low, count_held_low, count_fine_reads);
+    $write("tail: updates by TAIL_STEP");
+    foreach (count_step_used[step]) $write(" %0d", count_step_used[step]);
+    $display("");
     $display("tail: freeze in cycle 3 only %0d, clear in cycle 3 only %0d, frozen %0d, TAIL_STEP differing at cycle 3 %0d",
              count_freeze_only_at, count_run_only_at, count_freeze_skip, count_step_differs);
     $display("tail: P saturated %0d, K saturated %0d (%0d with P below its limit), k at the load %0d, t saturated %0d, u saturated %0d",
@@ -1391,7 +1446,14 @@ module hek_ectail_tb;
       `CHECK(count_pole_loaded[pole] > 0, ("no gain loaded at pole %0d", pole))
     end
     `CHECK(count_sigma[0] > 0 && count_sigma[1] > 0 && count_sigma[2] > 0, ("an LMS sign missing"))
-    `CHECK(count_clipped > 0, ("no clipped step of k_p"))
+    `CHECK(count_clipped_high > 0 && count_clipped_low > 0, ("no clipped step of k_p at one of its limits"))
+    `CHECK(count_held_high > 0 && count_held_low > 0, ("k_p not held at one of its limits"))
+    `CHECK(count_clipped_high > count_held_high && count_clipped_low > count_held_low,
+           ("no step of k_p cut short by one of its limits"))
+    foreach (count_step_used[step]) begin
+      `CHECK(count_step_used[step] > 0, ("no update of k_p with TAIL_STEP %0d", step))
+    end
+    `CHECK(count_fine_reads > 0, ("HEK_TAIL_GAIN never moved by a TAIL_STEP of 19 to 31"))
     `CHECK(count_dropped > 0, ("no update dropped by a cut slot"))
     `CHECK(count_late_lands > 0, ("no update landed after its attempt"))
     `CHECK(count_freeze_only_at > 0 && count_run_only_at > 0, ("EC_FREEZE not taken in cycle 3"))
