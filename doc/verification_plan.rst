@@ -188,7 +188,8 @@ its own reference code written from the specification and a cycle watchdog.
    * - ``tail``
      - ``hek_ectail_tb``
      - u through the window products, k_p at the load and after every LMS step,
-       t_p where the lanes take it, cut slots, resets and every pole
+       t_p where the lanes take it, every ``TAIL_STEP``, cut slots, resets and
+       every pole
    * - ``front``
      - ``hek_rxfront_tb``, ``hek_ffe_tb``
      - residual, DC loop, AGC, energy blocks, every FFE output, LMS and readback
@@ -210,27 +211,47 @@ accumulators, and in every window slot it checks that the products of the
 multiplier requests are v[n] times the pair's two raw samples, which is how u is
 seen at the ports.
 
-A run goes through 23 attempts. One has the whole correlation window and the others
+A run goes through 24 attempts. One has the whole correlation window and the others
 shorten it by a jump of the slot index, as ``tb_ec`` does. Every pole loads a gain
 once, and the PN seeds include 0, 0x4000, 0x0089, 0x7FFF and 0x0001. The attempts
 drive raw samples that fill P_p to its limit and others that take K_p to its limit
-with P_p below it, residuals that push k_p into its limit and hold it there, PCS
+with P_p below it, residuals that push k_p into its limits and hold it there, PCS
 symbol runs that fill u and t_p, EC_FREEZE and TAIL_STEP that differ in slot cycle
 3 from the cycles around it, cut slots in the window, in the load and gain slots
 and in CONVERGE, resets in the window and in CONVERGE and during the warm start,
 a second QUIET entry, and ends by STOP, retrain, strobe loss and START or STOP
 between slots. Each end leaves an update pending that must land at the next slot
 start. The testbench counts what it reached and fails when a case is missing.
-``make unit GROUP=tail`` runs two seeds of about 630,000 cycles each, in 2 to 3
-seconds after a build of about a minute.
+
+``TAIL_STEP`` is drawn from all 32 values of its field. The reference takes 19 to
+31 as 18, and the run fails unless every value has moved k_p at least once, so
+the checks of k_p and t_p that follow hold the unit to that rule. A step
+of 2^-18 LSB is first seen in t_p, because ``HEK_TAIL_GAIN`` shows only bits 25
+to 10 of k_p. One attempt therefore pushes k_p with ``TAIL_STEP`` 16 to 31 in
+slot cycle 3 for 4,000 slots, about four steps of the readback, and the run also
+fails unless a value of 19 to 31 has moved the readback.
+
+The load cannot saturate k_p, so the 26-bit limits are reached by LMS instead.
+Two attempts push phase 0 up and phase 1 down with ``TAIL_STEP`` 0 to 2 in slot
+cycle 3 in three draws of four, which takes k_p to its limits in a few hundred
+slots. The run fails unless a step was clipped at each limit both while k_p sat
+there and while the exact sum only just passed it, since either must leave t_p
+without its correction. Each seed clips 560 to 610 steps at each limit, two of
+them cut short (``make unit GROUP=tail``).
+
+``make unit GROUP=tail`` runs two seeds of about 690,000 cycles and 1.6 million
+checks each, in about 3.5 seconds each after a build of about a minute.
 
 Three things are not checked. The load's saturation of k_p cannot be reached at the
 ports, because the correlation part is at most 8,191 * 1,984 / 8 and the 19-bit
-C_p adds at most 4 * 2^18. No attempt makes u exactly 0, so sgn(u) = 0 is not
-reached, and the LMS steps with sigma 0 come from residuals of 0. In slot cycle 0
-of slot 0 of an attempt the unit still shows the previous attempt's k_p and clears
-it a cycle later. The specification sets k_p to 0 at slot 0 without naming the
-cycle, so the testbench accepts either value in that one cycle and counts it.
+C_p adds at most 4 * 2^18, well inside 24 bits. No attempt makes u exactly 0, so
+sgn(u) = 0 is not reached, and the LMS steps with sigma 0 come from residuals of 0.
+In slot cycle 0 of slot 0 of an attempt the unit still shows the previous attempt's
+k_p and clears it a cycle later. The specification sets k_p to 0 at slot 0 without
+naming the cycle, so the testbench accepts either value in that one cycle and
+counts it. Note also that bits 9 to 0 of k_p are never read directly. They are
+checked only through t_p, which takes k_p >>> 2, and through their carries into
+the readback.
 
 Targets
 -------
