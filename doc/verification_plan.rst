@@ -312,19 +312,19 @@ rows named.
      - line, kind and operator
      - result
    * - M37
-     - 71, data, ``sub_add`` on ``width - 1`` of a saturation limit
+     - 72, data, ``sub_add`` on ``width - 1`` of a saturation limit
      - killed, k_p wrong after the load
    * - M38
-     - 221, control, ``ge_gt`` on ``cycle >= Cycle3``
+     - 222, control, ``ge_gt`` on ``cycle >= Cycle3``
      - killed, k_p wrong after the load
    * - M39
-     - 389, data, ``one_zero`` on ``decay = 1'b1``
+     - 390, data, ``one_zero`` on ``decay = 1'b1``
      - killed, window products not v[n] times the samples
    * - M40
-     - 643, control, ``ne_eq`` on ``pole.shift_b != '0``
+     - 648, control, ``ne_eq`` on ``pole.shift_b != '0``
      - killed by the unit's own assertion ``a_sum_exact`` only
 
-Line 643 lies in the unit's assertion model, which synthesis does not see, so M40
+Line 648 lies in the unit's assertion model, which synthesis does not see, so M40
 changes the exact sum that ``a_sum_exact`` compares the adder with, and the
 assertion fails in the first warm start. The testbench's own checks pass with this
 fault (both seeds run with ``+verilator+noassert``). The candidate list takes lines
