@@ -283,10 +283,10 @@
 #define HEK_TAIL_EN_SHIFT 8
 #define HEK_TAIL_EN_MASK 0x00000100u
 #define HEK_TAIL_STEP_SHIFT 12
-#define HEK_TAIL_STEP_MASK 0x0000F000u
-#define HEK_TAIL_RESET 0x0000F105u
+#define HEK_TAIL_STEP_MASK 0x0001F000u
+#define HEK_TAIL_RESET 0x00012105u
 
-/* HEK_TAIL_GAIN: bits 23 to 8 of k_0 and k_1 (Q7.8, signed) */
+/* HEK_TAIL_GAIN: bits 25 to 10 of k_0 and k_1 (Q7.8, signed) */
 #define HEK_TAIL_GAIN_K0_SHIFT 0
 #define HEK_TAIL_GAIN_K0_MASK 0x0000FFFFu
 #define HEK_TAIL_GAIN_K1_SHIFT 16
