@@ -52,7 +52,7 @@ int hek_model_irq(void);
 int hek_model_ffe_tap(int i);
 int hek_model_dfe_tap(int i);
 int hek_model_tdr(void);
-/* echo tail: k_p (Q7.16), u of the current slot's pair (Q8.16), t_p (Q11.16) */
+/* echo tail: k_p (Q7.18), u of the current slot's pair (Q8.16), t_p (Q11.16) */
 int hek_model_tail_gain(int p);
 int hek_model_tail_unit(void);
 int hek_model_tail_state(int p);

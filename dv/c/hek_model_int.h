@@ -84,6 +84,10 @@ enum {
 #define HEK_TAIL_WARM_SYMBOLS 512
 #define HEK_TAIL_GAIN_SLOT 32867
 #define HEK_TAIL_STATE_FIRST 32870
+/* k_p: width and fraction bits (Q7.18), and the largest LMS shift */
+#define HEK_TAIL_K_BITS 26
+#define HEK_TAIL_K_FRACTION 18
+#define HEK_TAIL_SHIFT_MAX 18
 
 /* largest MSE */
 #define HEK_MSE_MAX ((1 << 20) - 1)
@@ -429,6 +433,8 @@ int64_t hek_m_tail_product_sum(int64_t sum, int y, int32_t u, int first);
 int32_t hek_m_tail_gain(int64_t sum, int64_t c, int pole);
 int32_t hek_m_tail_state_first(int32_t k, int32_t u);
 int32_t hek_m_tail_state_next(int32_t w, int x, int32_t k, int pole);
+int hek_m_tail_shift(int step);
+uint32_t hek_m_tail_gain_read(int32_t k0, int32_t k1);
 void hek_m_tail_lms_step(int32_t k, int32_t t, int32_t u_previous, int32_t u, int32_t res, int step,
                          int32_t *k_next, int32_t *w);
 void hek_m_tail_period_end(uint32_t pn_seed, int symbols[HEK_TAIL_WARM_SYMBOLS]);

@@ -237,8 +237,7 @@ static uint32_t reg_value(const struct hek_model *m, int index, uint32_t *unknow
       value = m->tail;
       break;
     case HEK_TAIL_GAIN:
-      value = (((uint32_t)hek_asr(m->tail_k[0], 8) << HEK_TAIL_GAIN_K0_SHIFT) & HEK_TAIL_GAIN_K0_MASK) |
-              (((uint32_t)hek_asr(m->tail_k[1], 8) << HEK_TAIL_GAIN_K1_SHIFT) & HEK_TAIL_GAIN_K1_MASK);
+      value = hek_m_tail_gain_read(m->tail_k[0], m->tail_k[1]);
       if (m->tail_undefined) *unknown = HEK_TAIL_GAIN_K0_MASK | HEK_TAIL_GAIN_K1_MASK;
       break;
     default:

@@ -57,28 +57,39 @@ int32_t hek_m_tail_gain(int64_t sum, int64_t c, int pole) {
   int64_t big_k = hek_sat(hek_asr(sum + 32768, 16), 14);
   int64_t k = hek_asr(big_k * entry->norm, 3) + 4 * c - 2 * hek_asr(c, entry->a);
   if (entry->b != 0) k -= 2 * hek_asr(c, entry->b);
-  return (int32_t)hek_sat(k, 24);
+  return (int32_t)(4 * hek_sat(k, 24));
 }
 
+/* t_p takes the gain without its two lowest bits */
 int32_t hek_m_tail_state_first(int32_t k, int32_t u) {
-  return (int32_t)hek_sat(hek_asr((int64_t)k * hek_m_tail_v(u), 6), 28);
+  return (int32_t)hek_sat(hek_asr(hek_asr(k, 2) * hek_m_tail_v(u), 6), 28);
 }
 
 int32_t hek_m_tail_state_next(int32_t w, int x, int32_t k, int pole) {
-  return (int32_t)hek_sat(hek_m_tail_decay(w, pole) + (int64_t)x * k, 28);
+  return (int32_t)hek_sat(hek_m_tail_decay(w, pole) + (int64_t)x * hek_asr(k, 2), 28);
 }
+
+int hek_m_tail_shift(int step) { return step < HEK_TAIL_SHIFT_MAX ? step : HEK_TAIL_SHIFT_MAX; }
 
 /* A step of k_p that saturates leaves t_p without its correction. */
 void hek_m_tail_lms_step(int32_t k, int32_t t, int32_t u_previous, int32_t u, int32_t res, int step,
                          int32_t *k_next, int32_t *w) {
+  int shift = hek_m_tail_shift(step);
   int sigma = hek_sgn(res) * hek_sgn(u_previous);
-  int64_t moved = (int64_t)k + sigma * ((int64_t)1 << (16 - step));
-  *k_next = (int32_t)hek_sat(moved, 24);
+  int64_t moved = (int64_t)k + sigma * ((int64_t)1 << (HEK_TAIL_K_FRACTION - shift));
+  *k_next = (int32_t)hek_sat(moved, HEK_TAIL_K_BITS);
   if (*k_next != moved) {
     *w = t;
   } else {
-    *w = (int32_t)hek_sat((int64_t)t + sigma * hek_asr(u, step), 28);
+    *w = (int32_t)hek_sat((int64_t)t + sigma * hek_asr(u, shift), 28);
   }
+}
+
+/* HEK_TAIL_GAIN: bits 25 to 10 of each k_p, Q7.8 */
+uint32_t hek_m_tail_gain_read(int32_t k0, int32_t k1) {
+  int fraction_dropped = HEK_TAIL_K_FRACTION - 8;
+  return (((uint32_t)hek_asr(k0, fraction_dropped) << HEK_TAIL_GAIN_K0_SHIFT) & HEK_TAIL_GAIN_K0_MASK) |
+         (((uint32_t)hek_asr(k1, fraction_dropped) << HEK_TAIL_GAIN_K1_SHIFT) & HEK_TAIL_GAIN_K1_MASK);
 }
 
 /* schedule */
