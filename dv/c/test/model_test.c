@@ -397,7 +397,7 @@ static void test_reset_values(void) {
       {0x34, 0x4004ACE1u}, {0x38, 0x000DCCABu}, {0x3C, 0x0006C4A2u}, {0x40, 0x0006C4A2u},
       {0x44, 0x00000D03u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x58, 0x0089u},
       {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204224u}, {GATE_ADDR, 0x008001B7u},
-      {0x70, 0x0000F105u}, {0x74, 0},
+      {0x70, 0x00012105u}, {0x74, 0},
   };
   size_t i;
   unsigned mask;
@@ -434,7 +434,18 @@ static void test_reset_values(void) {
   CHECK(ok && value == 0x00FFFFFFu, "DATA_GATE after all ones 0x%08x", value);
   write_reg(0x70, 0xFFFFFFFFu);
   value = read_reg(0x70, &mask, &ok);
-  CHECK(ok && value == 0x0000F10Fu, "TAIL after all ones 0x%08x", value);
+  CHECK(ok && value == 0x0001F10Fu, "TAIL after all ones 0x%08x", value);
+  {
+    /* TAIL_STEP 16 (bit 16 alone), 18, 19 and 31 read back as written */
+    static const unsigned steps[4] = {16, 18, 19, 31};
+    for (i = 0; i < 4; i++) {
+      unsigned written = (steps[i] << 12) | 0x105u;
+      write_reg(0x70, written);
+      value = read_reg(0x70, &mask, &ok);
+      CHECK(ok && mask == 0xFFFFFFFFu && value == written, "TAIL_STEP %u: HEK_TAIL reads 0x%08x after 0x%08x",
+            steps[i], value, written);
+    }
+  }
   value = read_reg(0x78, &mask, &ok);
   CHECK(!ok, "read of 0x78 must fail");
 }
@@ -2304,53 +2315,63 @@ static void test_tail_arithmetic(void) {
   CHECK(hek_m_tail_product_sum(-2147483548LL, 2047, -8388608, 0) == -2147483648LL,
         "sum under the bottom");
 
-  /* gain from given sums */
+  /* gain from given sums, 4 * sat24(...), so Q7.18 with the two lowest bits 0.
+     P 123456789, C 1000, pole 5: K = 1884, (1884 * 759) >>> 3 = 178744, plus 4000 - 2 * 15 - 2 * 7 */
   k = hek_m_tail_gain(123456789, 1000, 5);
-  CHECK(k == 182700, "gain P 123456789 C 1000 pole 5: %d, expected 182700", k);
+  CHECK(k == 4 * 182700, "gain P 123456789 C 1000 pole 5: %d, expected 4 * 182700", k);
+  /* K = -76, (-76 * 759) >>> 3 = -7211, then -4000 + 2 * 16 + 2 * 8 */
   k = hek_m_tail_gain(-5000000, -1000, 5);
-  CHECK(k == -11163, "gain P -5000000 C -1000 pole 5: %d, expected -11163", k);
+  CHECK(k == 4 * -11163, "gain P -5000000 C -1000 pole 5: %d, expected 4 * -11163", k);
+  /* K saturates at 8191, (8191 * 759) >>> 3 = 777121 */
   k = hek_m_tail_gain(2147483647LL, 0, 5);
-  CHECK(k == 777121, "gain with K at its top: %d, expected 777121", k);
+  CHECK(k == 4 * 777121, "gain with K at its top: %d, expected 4 * 777121", k);
   k = hek_m_tail_gain(2147483647LL, 2000000, 0);
-  CHECK(k == 8388607, "gain over the top of sat24: %d", k);
+  CHECK(k == 33554428, "gain over the top of sat24: %d, expected 4 * (2^23 - 1)", k);
   k = hek_m_tail_gain(-2147483648LL, -2000000, 0);
-  CHECK(k == -8388608, "gain under the bottom of sat24: %d", k);
+  CHECK(k == -33554432, "gain under the bottom of sat24: %d, expected -2^25", k);
+  bad = 0;
+  for (i = -3000; i <= 3000; i += 7) {
+    if (hek_m_tail_gain((int64_t)i * 1234567, i * 13, i & 15) & 3) bad++;
+  }
+  CHECK(bad == 0, "%d loaded gains have a low bit set", bad);
 
-  /* the state: load, recursion, saturation */
-  CHECK(hek_m_tail_state_first(182700, 129536) == 362545, "t at the load: %d",
-        hek_m_tail_state_first(182700, 129536));
-  CHECK(hek_m_tail_state_first(-11163, 129536) == -22152, "t at the load, negative k: %d",
-        hek_m_tail_state_first(-11163, 129536));
-  CHECK(hek_m_tail_state_first(8388607, 8388607) == 134217727, "t load over the top");
-  CHECK(hek_m_tail_state_next(362545, 1, 182700, 5) == 536748 &&
-            hek_m_tail_state_next(362545, -1, 182700, 5) == 171348 &&
-            hek_m_tail_state_next(362545, 0, 182700, 5) == 354048,
-        "t recursion: %d %d %d", hek_m_tail_state_next(362545, 1, 182700, 5),
-        hek_m_tail_state_next(362545, -1, 182700, 5), hek_m_tail_state_next(362545, 0, 182700, 5));
-  CHECK(hek_m_tail_state_next(134217727, 1, 8388607, 15) == 134217727, "t recursion over the top");
-  CHECK(hek_m_tail_state_next(-134217728, -1, 8388607, 15) == -134217728,
+  /* the state takes k >>> 2: v(129536) = 127, 182700 * 127 >>> 6 = 362545 */
+  CHECK(hek_m_tail_state_first(730800, 129536) == 362545 && hek_m_tail_state_first(730803, 129536) == 362545,
+        "t at the load: %d %d", hek_m_tail_state_first(730800, 129536), hek_m_tail_state_first(730803, 129536));
+  /* -44652 and -44651 both give k >>> 2 = -11163, and -11163 * 127 >>> 6 = -22152 */
+  CHECK(hek_m_tail_state_first(-44652, 129536) == -22152 && hek_m_tail_state_first(-44651, 129536) == -22152,
+        "t at the load, negative k: %d %d", hek_m_tail_state_first(-44652, 129536),
+        hek_m_tail_state_first(-44651, 129536));
+  /* k = -1 is -1 after the shift, so -127 >>> 6 = -2 */
+  CHECK(hek_m_tail_state_first(-1, 129536) == -2 && hek_m_tail_state_first(3, 129536) == 0,
+        "t at the load for k -1 and 3: %d %d", hek_m_tail_state_first(-1, 129536),
+        hek_m_tail_state_first(3, 129536));
+  CHECK(hek_m_tail_state_first(33554428, 8388607) == 134217727, "t load over the top");
+  /* decay(362545) at pole 5 = 362545 - 5665 - 2832 = 354048 */
+  CHECK(hek_m_tail_state_next(362545, 1, 730800, 5) == 354048 + 182700 &&
+            hek_m_tail_state_next(362545, -1, 730800, 5) == 354048 - 182700 &&
+            hek_m_tail_state_next(362545, 0, 730800, 5) == 354048 &&
+            hek_m_tail_state_next(362545, 1, 730803, 5) == 354048 + 182700 &&
+            hek_m_tail_state_next(362545, 1, -1, 5) == 354048 - 1,
+        "t recursion: %d %d %d %d %d", hek_m_tail_state_next(362545, 1, 730800, 5),
+        hek_m_tail_state_next(362545, -1, 730800, 5), hek_m_tail_state_next(362545, 0, 730800, 5),
+        hek_m_tail_state_next(362545, 1, 730803, 5), hek_m_tail_state_next(362545, 1, -1, 5));
+  CHECK(hek_m_tail_state_next(134217727, 1, 33554431, 15) == 134217727, "t recursion over the top");
+  CHECK(hek_m_tail_state_next(-134217728, -1, 33554431, 15) == -134217728,
         "t recursion under the bottom");
 
-  /* LMS: sign-sign step of k and the matching shift of u into t */
-  hek_m_tail_lms_step(182700, 536749, -7395, 60964, 5, 14, &k, &w);
-  CHECK(k == 182696 && w == 536746, "LMS at step 14: k %d w %d", k, w);
-  hek_m_tail_lms_step(182700, 536749, -7395, 60964, 5, 0, &k, &w);
-  CHECK(k == 117164 && w == 475785, "LMS at step 0: k %d w %d", k, w);
-  hek_m_tail_lms_step(182700, 536749, -7395, 60964, 0, 3, &k, &w);
-  CHECK(k == 182700 && w == 536749, "LMS with a zero residual: k %d w %d", k, w);
+  /* LMS: sign-sign step of 2^(18 - shift) in k and u >>> shift in t */
+  hek_m_tail_lms_step(730800, 536749, -7395, 60964, 5, 14, &k, &w);
+  CHECK(k == 730800 - 16 && w == 536749 - 3, "LMS at step 14: k %d w %d", k, w);
+  hek_m_tail_lms_step(730800, 536749, -7395, 60964, 5, 0, &k, &w);
+  CHECK(k == 730800 - 262144 && w == 536749 - 60964, "LMS at step 0: k %d w %d", k, w);
+  hek_m_tail_lms_step(730800, 536749, -7395, 60964, 0, 3, &k, &w);
+  CHECK(k == 730800 && w == 536749, "LMS with a zero residual: k %d w %d", k, w);
+  /* -72757 >>> 4 = -4548 */
   hek_m_tail_lms_step(100, 1000, 5, -72757, 7, 4, &k, &w);
-  CHECK(k == 4196 && w == -3548, "LMS with a negative u: k %d w %d", k, w);
-  /* a step of k that saturates leaves t without its correction */
-  hek_m_tail_lms_step(8388606, 1000, 1, 70000, 1, 0, &k, &w);
-  CHECK(k == 8388607 && w == 1000, "LMS k over the top: k %d w %d", k, w);
-  hek_m_tail_lms_step(8388607, 1000, 1, 70000, 1, 15, &k, &w);
-  CHECK(k == 8388607 && w == 1000, "LMS k at the top pushed further: k %d w %d", k, w);
-  hek_m_tail_lms_step(8388600, 1000, 1, 70000, 1, 15, &k, &w);
-  CHECK(k == 8388602 && w == 1002, "LMS k below the top: k %d w %d", k, w);
-  hek_m_tail_lms_step(-8388608, 1000, 1, 70000, -1, 15, &k, &w);
-  CHECK(k == -8388608 && w == 1000, "LMS k at the bottom pushed further: k %d w %d", k, w);
+  CHECK(k == 100 + 16384 && w == 1000 - 4548, "LMS with a negative u: k %d w %d", k, w);
   hek_m_tail_lms_step(0, -134217718, 1, -8388608, 1, 0, &k, &w);
-  CHECK(k == 65536 && w == -134217728, "LMS t under the bottom: k %d w %d", k, w);
+  CHECK(k == 262144 && w == -134217728, "LMS t under the bottom: k %d w %d", k, w);
 
   /* the pole table against r and NORM of the specification */
   bad = 0;
@@ -2400,6 +2421,105 @@ static void our_units(long long p0, unsigned seed, int a, int b, long long last)
 }
 
 static int32_t our_v(int32_t u) { return our_sat((int64_t)floor((u + 512) / 1024.0), 14); }
+
+/* our LMS step of the tail from the specification: shift = min(TAIL_STEP, 18),
+   k in 26 bits, and no correction of t when k's step is clipped */
+static void our_tail_lms(int32_t k, int32_t t, int32_t u_previous, int32_t u, int32_t res, int step,
+                         int32_t *k_next, int32_t *w) {
+  int shift = step > 18 ? 18 : step;
+  int sigma = ((res > 0) - (res < 0)) * ((u_previous > 0) - (u_previous < 0));
+  int64_t exact = (int64_t)k + sigma * (int64_t)ldexp(1.0, 18 - shift);
+  *k_next = our_sat(exact, 26);
+  if (*k_next != exact) {
+    *w = t;
+  } else {
+    *w = our_sat((int64_t)t + sigma * (int64_t)floor(ldexp((double)u, -shift)), 28);
+  }
+}
+
+/* TAIL_STEP 16 to 31, k's 26-bit limits with the clipped step, and the readback
+   of bits 25 to 10 */
+static void test_tail_step_rule(void) {
+  static const struct {
+    int32_t k;
+    int32_t t;
+    int32_t u_previous;
+    int32_t u;
+    int32_t res;
+    int step;
+    int32_t k_expected;
+    int32_t w_expected;
+    const char *what;
+  } cases[] = {
+      /* u = 5000000: u >>> 16 = 76, >>> 17 = 38, >>> 18 = 19 */
+      {1000, 20000, 9, 5000000, 3, 16, 1004, 20076, "step 16"},
+      {1000, 20000, 9, 5000000, 3, 17, 1002, 20038, "step 17"},
+      {1000, 20000, 9, 5000000, 3, 18, 1001, 20019, "step 18"},
+      {1000, 20000, 9, 5000000, 3, 19, 1001, 20019, "step 19 as 18"},
+      {1000, 20000, 9, 5000000, 3, 31, 1001, 20019, "step 31 as 18"},
+      {1000, 20000, -9, 5000000, 3, 31, 999, 19981, "step 31 as 18, sigma -1"},
+      /* the top, 2^25 - 1: every step up is clipped and leaves t */
+      {33554431, 1000, 1, 70000, 1, 0, 33554431, 1000, "top, step 0"},
+      {33554431, 1000, 1, 70000, 1, 18, 33554431, 1000, "top, step 18"},
+      {33554431, 1000, 1, 70000, 1, 31, 33554431, 1000, "top, step 31"},
+      {33554431, 1000, 1, 70000, -1, 18, 33554430, 1000, "top, step 18 down"},
+      /* the load's largest value 2^25 - 4: a step of 4 is clipped to 3 and leaves t */
+      {33554428, 1000, 1, 300000, 1, 16, 33554431, 1000, "load top, step 16"},
+      {33554428, 1000, 1, 300000, 1, 17, 33554430, 1002, "load top, step 17"},
+      {33554427, 1000, 1, 300000, 1, 16, 33554431, 1004, "one below the load top, step 16"},
+      /* the bottom, -2^25 */
+      {-33554432, 1000, 1, 70000, -1, 18, -33554432, 1000, "bottom, step 18"},
+      {-33554432, 1000, 1, -70000, 1, 18, -33554431, 999, "bottom, step 18 up"},
+      {-33554430, 1000, 1, 300000, -1, 17, -33554432, 998, "two above the bottom, step 17"},
+      {-33554430, 1000, 1, 300000, -1, 16, -33554432, 1000, "two above the bottom, step 16"},
+      {-33554432, 1000, 1, 70000, -1, 0, -33554432, 1000, "bottom, step 0"},
+  };
+  size_t i;
+  int32_t k;
+  int32_t w;
+  int32_t k_ours;
+  int32_t w_ours;
+  int bad = 0;
+
+  CHECK(hek_m_tail_shift(0) == 0 && hek_m_tail_shift(16) == 16 && hek_m_tail_shift(17) == 17 &&
+            hek_m_tail_shift(18) == 18 && hek_m_tail_shift(19) == 18 && hek_m_tail_shift(31) == 18,
+        "shift of TAIL_STEP 0, 16, 17, 18, 19, 31: %d %d %d %d %d %d", hek_m_tail_shift(0),
+        hek_m_tail_shift(16), hek_m_tail_shift(17), hek_m_tail_shift(18), hek_m_tail_shift(19),
+        hek_m_tail_shift(31));
+  for (i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    hek_m_tail_lms_step(cases[i].k, cases[i].t, cases[i].u_previous, cases[i].u, cases[i].res, cases[i].step,
+                        &k, &w);
+    our_tail_lms(cases[i].k, cases[i].t, cases[i].u_previous, cases[i].u, cases[i].res, cases[i].step,
+                 &k_ours, &w_ours);
+    CHECK(k == cases[i].k_expected && w == cases[i].w_expected && k_ours == k && w_ours == w,
+          "tail LMS, %s: k %d w %d, by hand %d %d, our rule %d %d", cases[i].what, k, w, cases[i].k_expected,
+          cases[i].w_expected, k_ours, w_ours);
+  }
+
+  /* every step from 0 to 31 against our rule, at both limits and inside */
+  for (i = 0; i < 32 * 6; i++) {
+    static const int32_t gains[6] = {33554431, 33554428, 5, -1, -33554430, -33554432};
+    int step = (int)(i % 32);
+    int32_t gain = gains[i / 32];
+    int sign;
+    for (sign = -1; sign <= 1; sign++) {
+      hek_m_tail_lms_step(gain, -5000, 1, -123457, sign, step, &k, &w);
+      our_tail_lms(gain, -5000, 1, -123457, sign, step, &k_ours, &w_ours);
+      if (k != k_ours || w != w_ours) bad++;
+    }
+  }
+  CHECK(bad == 0, "%d LMS steps over TAIL_STEP 0 to 31 differ from our rule", bad);
+
+  /* bits 25 to 10: 4 * 0x012345 reads 0x0123, -1 reads 0xFFFF */
+  CHECK(hek_m_tail_gain_read(4 * 0x012345, -1) == 0xFFFF0123u, "readback of 4 * 0x012345 and -1: 0x%08x",
+        hek_m_tail_gain_read(4 * 0x012345, -1));
+  CHECK(hek_m_tail_gain_read(33554428, -33554432) == 0x80007FFFu &&
+            hek_m_tail_gain_read(1023, 1024) == 0x00010000u &&
+            hek_m_tail_gain_read(-1024, -1025) == 0xFFFEFFFFu,
+        "readback at the limits and around one LSB: 0x%08x 0x%08x 0x%08x",
+        hek_m_tail_gain_read(33554428, -33554432), hek_m_tail_gain_read(1023, 1024),
+        hek_m_tail_gain_read(-1024, -1025));
+}
 
 /* The load with a one-pole tail beyond the span: every step from the raw samples
    in our own code, then the estimate of the first filter pairs with the EC frozen */
@@ -2507,30 +2627,34 @@ static void test_tail_load(void) {
     if (big_k < -8192) big_k = -8192;
     gain = (int64_t)floor(big_k * norm / 8.0) + 4 * c[p] - 2 * (int64_t)floor(c[p] / 64.0) -
            2 * (int64_t)floor(c[p] / 128.0);
-    k[p] = our_sat(gain, 24);
-    CHECK(hek_model_tail_gain(p) == k[p], "k_%d %d, ours %d (P %lld, C %lld)", p,
-          hek_model_tail_gain(p), k[p], (long long)products[p], (long long)c[p]);
-    CHECK(fabs(k[p] / 65536.0 - tail_echo[p]) < 0.01 * fabs(tail_echo[p]) + 0.02,
-          "k_%d is %.4f LSB for a tail of %.4f LSB at pole %.4f", p, k[p] / 65536.0, tail_echo[p],
+    k[p] = 4 * our_sat(gain, 24);
+    CHECK(hek_model_tail_gain(p) == k[p] && (hek_model_tail_gain(p) & 3) == 0,
+          "k_%d %d, ours %d (P %lld, C %lld)", p, hek_model_tail_gain(p), k[p], (long long)products[p],
+          (long long)c[p]);
+    CHECK(fabs(k[p] / 262144.0 - tail_echo[p]) < 0.01 * fabs(tail_echo[p]) + 0.02,
+          "k_%d is %.4f LSB for a tail of %.4f LSB at pole %.4f", p, k[p] / 262144.0, tail_echo[p],
           tail_echo_pole);
   }
   printf("tail load: k %.4f %.4f LSB (twin %.4f %.4f) for a tail of %.2f %.2f LSB (pole %.3f, model pole 0.9766)\n",
-         k[0] / 65536.0, k[1] / 65536.0, hek_twin_echo_tail_gain(0), hek_twin_echo_tail_gain(1),
+         k[0] / 262144.0, k[1] / 262144.0, hek_twin_echo_tail_gain(0), hek_twin_echo_tail_gain(1),
          tail_echo[0], tail_echo[1], tail_echo_pole);
   for (p = 0; p < 2; p++) {
-    CHECK(fabs(hek_twin_echo_tail_gain(p) - k[p] / 65536.0) < 0.002 * fabs(tail_echo[p]) + 0.002,
-          "twin k_%d %.4f LSB, model %.4f LSB", p, hek_twin_echo_tail_gain(p), k[p] / 65536.0);
+    CHECK(fabs(hek_twin_echo_tail_gain(p) - k[p] / 262144.0) < 0.002 * fabs(tail_echo[p]) + 0.002,
+          "twin k_%d %.4f LSB, model %.4f LSB", p, hek_twin_echo_tail_gain(p), k[p] / 262144.0);
   }
   value = read_reg(HEK_TAIL_GAIN, &mask, NULL);
   CHECK(mask == 0xFFFFFFFFu &&
-            value == (((unsigned)(k[0] >> 8) & 0xFFFFu) | (((unsigned)(k[1] >> 8) & 0xFFFFu) << 16)),
+            value == (((unsigned)floor(k[0] / 1024.0) & 0xFFFFu) | (((unsigned)floor(k[1] / 1024.0) & 0xFFFFu) << 16)),
         "HEK_TAIL_GAIN 0x%08x mask 0x%08x", value, mask);
 
   /* the state from pair L + 32870 and the estimate of the first filter pairs */
-  for (p = 0; p < 2; p++) t[p] = our_sat((int64_t)floor((double)k[p] * our_v(tail_unit_ours[p0 + latency + 32870]) / 64.0), 28);
+  for (p = 0; p < 2; p++) {
+    t[p] = our_sat((int64_t)floor(floor(k[p] / 4.0) * our_v(tail_unit_ours[p0 + latency + 32870]) / 64.0), 28);
+  }
   for (n = latency + 32871; p0 + n <= first + 255; n++) {
     for (p = 0; p < 2; p++) {
-      t[p] = our_sat((int64_t)our_decay(t[p], a, b) + (int64_t)x_of(p0 + n - 97 - latency) * k[p], 28);
+      t[p] = our_sat((int64_t)our_decay(t[p], a, b) + (int64_t)x_of(p0 + n - 97 - latency) * (int64_t)floor(k[p] / 4.0),
+                     28);
       if (p0 + n >= first) {
         int64_t sum = 0;
         for (j = 0; j < 96; j++) sum += (int64_t)tap[2 * j + p] * x_of(p0 + n - 1 - latency - j);
@@ -2551,8 +2675,8 @@ static void test_tail_load(void) {
 }
 
 /* the tail's LMS in CONVERGE, slot by slot against our rule, with EC_FREEZE,
-   a TAIL_STEP change, 9 and 11-cycle slots and a cut slot; then TAIL_EN 0 and
-   the fields taken at QUIET entry */
+   TAIL_STEP changes (16 to 31 among them), 9 and 11-cycle slots and a cut slot;
+   then TAIL_EN 0 and the fields taken at QUIET entry */
 static void test_tail_lms(void) {
   const int a = 6;
   const int b = 7;
@@ -2614,6 +2738,21 @@ static void test_tail_lms(void) {
     } else if (offset_slot == 1800) {
       write_reg(HEK_TAIL, 0x00006105u);
       step = 6;
+    } else if (offset_slot == 2200) {
+      write_reg(HEK_TAIL, 0x00010105u);
+      step = 16;
+    } else if (offset_slot == 2400) {
+      write_reg(HEK_TAIL, 0x00012105u);
+      step = 18;
+    } else if (offset_slot == 2550) {
+      write_reg(HEK_TAIL, 0x00013105u);
+      step = 19;
+    } else if (offset_slot == 2700) {
+      write_reg(HEK_TAIL, 0x0001F105u);
+      step = 31;
+    } else if (offset_slot == 2850) {
+      write_reg(HEK_TAIL, 0x00011105u);
+      step = 17;
     }
     if (offset_slot >= 2000 && offset_slot % 7 == 3) {
       next_pair_delta = offset_slot % 2 ? -1 : 1;
@@ -2632,11 +2771,11 @@ static void test_tail_lms(void) {
         int32_t up = tail_unit_ours[s - 1];
         sigma = (r > 0) - (r < 0);
         sigma *= (up > 0) - (up < 0);
-        k[p] = our_sat((int64_t)k[p] + sigma * (1 << (16 - step)), 24);
-        w = our_sat((int64_t)t[p] + sigma * (int64_t)floor(ldexp((double)tail_unit_ours[s], -step)), 28);
+        our_tail_lms(k[p], t[p], up, tail_unit_ours[s], r, step, &k[p], &w);
         if (sigma != 0) updates++;
       }
-      t[p] = our_sat((int64_t)our_decay(w, a, b) + (int64_t)x_of(s + 1 - 97 - latency) * k[p], 28);
+      t[p] = our_sat((int64_t)our_decay(w, a, b) + (int64_t)x_of(s + 1 - 97 - latency) * (int64_t)floor(k[p] / 4.0),
+                     28);
     }
     run_to_slot(s + 1);
     for (p = 0; p < 2; p++) {
@@ -2654,10 +2793,10 @@ static void test_tail_lms(void) {
         "%d updates, %d frozen slots, %d 9-cycle and %d 11-cycle slots", updates, frozen_slots,
         nine, eleven);
   printf("tail LMS: %d steps checked over 3000 slots, 300 frozen, %d 9-cycle and %d 11-cycle slots, k %.4f %.4f LSB\n",
-         updates, nine, eleven, k[0] / 65536.0, k[1] / 65536.0);
+         updates, nine, eleven, k[0] / 262144.0, k[1] / 262144.0);
   value = read_reg(HEK_TAIL_GAIN, &mask, NULL);
   CHECK(mask == 0xFFFFFFFFu &&
-            value == (((unsigned)(k[0] >> 8) & 0xFFFFu) | (((unsigned)(k[1] >> 8) & 0xFFFFu) << 16)),
+            value == (((unsigned)floor(k[0] / 1024.0) & 0xFFFFu) | (((unsigned)floor(k[1] / 1024.0) & 0xFFFFu) << 16)),
         "HEK_TAIL_GAIN 0x%08x mask 0x%08x in CONVERGE", value, mask);
 
   /* a cut slot updates nothing, and k keeps its value after the failure */
@@ -2727,6 +2866,7 @@ int main(void) {
   test_gate();
   test_cut_slot();
   test_tail_arithmetic();
+  test_tail_step_rule();
   test_tail_load();
   test_tail_lms();
   printf("%d checks, %d failures\n", checks, failures);
