@@ -67,6 +67,7 @@ package hek_tb_pkg;
   import "DPI-C" function void hek_model_erle_start();
   import "DPI-C" function real hek_model_erle_db();
   import "DPI-C" function int hek_model_tail_gain(input int p);
+  import "DPI-C" function int hek_model_tail_unit();
 
   // double-precision twin
   import "DPI-C" function void hek_twin_reset();
@@ -150,12 +151,16 @@ package hek_tb_pkg;
   localparam int CoefBankShift = 8;
   localparam int CoefValid = 31;
 
-  // fields of HEK_TAIL and their reset values, and the poles of the POLE codes
+  // fields of HEK_TAIL and their reset values, the poles of the POLE codes, and
+  // k_p's fraction bits, largest LMS shift and the bits HEK_TAIL_GAIN drops
   localparam int TailPoleShift = 0;
   localparam int TailEnBit = 8;
   localparam int TailStepShift = 12;
   localparam int SpecTailPoleReset = 5;
-  localparam int SpecTailStepReset = 15;
+  localparam int SpecTailStepReset = 18;
+  localparam int TailGainFraction = 18;
+  localparam int TailShiftMax = 18;
+  localparam int TailGainReadShift = 10;
   localparam int TailPoleA[16] = '{4, 5, 5, 5, 5, 6, 6, 6, 6, 7, 7, 7, 8, 8, 9, 9};
   localparam int TailPoleB[16] = '{0, 6, 7, 8, 0, 7, 8, 9, 0, 8, 9, 0, 9, 0, 10, 0};
 

@@ -118,7 +118,7 @@ function automatic void regs_init();
     addr_tail = hek_dpi_const("HEK_TAIL");
     addr_tail_gain = hek_dpi_const("HEK_TAIL_GAIN");
   end else begin
-    addr_tail = add_reg("HEK_TAIL", AccRw, 32'h0000_F105, '1, 32'h0000_F10F, 32'h0000_F10F);
+    addr_tail = add_reg("HEK_TAIL", AccRw, 32'h0001_2105, '1, 32'h0001_F10F, 32'h0001_F10F);
     addr_tail_gain = add_reg("HEK_TAIL_GAIN", AccRo, 32'h0, '1, '1, '0);
   end
 endfunction
