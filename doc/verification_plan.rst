@@ -322,17 +322,30 @@ the tests count these exact reads by phase.
        the first cycle after it, ``HEK_TAIL_GAIN`` at 0, then a new attempt on the
        former reset ``PN_SEED`` 0x7FFF, compared through the load and 1,000 filter
        slots, with k_p against the cable table's gain
+   * - ``tail_step``
+     - ``TAIL_STEP`` 31, 19, 18 and 17 in turn for 3,072 slots each on c1000_open
+       with the far end silent. The testbench adds 48 LSB times the sign of the
+       model's u to every sample of a CONVERGE or DATA pair, so the residual keeps
+       the sign of u and every LMS slot moves k_p up by 2^-shift LSB. The test
+       counts the slots and takes each one's sigma from the residual it saw, and
+       every read of ``HEK_TAIL_GAIN`` (every 1,024 slots) must equal bits 25 to
+       10 of k_p as counted, so 19 and 31 must move k_p exactly as 18 does.
+       ``HEK_TAIL`` reads back 16, 19 and 31 as written
 
 The model's own checks in ``make model-test`` cover the tail's arithmetic with
 values worked out by hand (u on a short sequence with the rounding decay, v, the
-product sums, k_p from given sums, t_p's load and recursion, the LMS step and the
-skipped correction when k_p's step saturates, each at its saturation limits, and
-the pole table against r and NORM). They also compare the model slot by slot with
+product sums, k_p from given sums with its two low bits 0, t_p's load and
+recursion on k_p >>> 2, the LMS step and the skipped correction when k_p's step
+saturates, each at its saturation limits, the step of every ``TAIL_STEP`` from 0
+to 31 with 19 to 31 acting as 18, the readback of bits 25 to 10, and the pole
+table against r and NORM). They also compare the model slot by slot with
 their own few-line code from the specification: the warm start of u (``PN_SEED``
 0 against 0x4000 included), the load of the taps and of k_p from the raw samples,
 t_p and the estimate of the first 256 filter pairs, and 3,000 CONVERGE slots of
-the tail's LMS with ``EC_FREEZE`` and ``TAIL_STEP`` written at slot starts, 9 and
-11-cycle slots and a cut slot that drops its update. The twin's k_p must agree
+the tail's LMS with ``EC_FREEZE`` and ``TAIL_STEP`` written at slot starts (16,
+17, 18, 19 and 31 among the values), 9 and 11-cycle slots and a cut slot that
+drops its update. ``HEK_TAIL`` must reset to 0x00012105 and read back a
+``TAIL_STEP`` of 16, 18, 19 and 31 as written. The twin's k_p must agree
 with the model's within 0.2% plus 0.002 LSB on a line with a known one-pole
 tail.
 

@@ -16,6 +16,8 @@ typedef struct {
   real echo;
   real offset;
   bit truth;
+  bit pushed;
+  int push;
 } tb_sample_t;
 
 // An ERLE window over the pairs first..last counted from probe start
@@ -88,6 +90,15 @@ longint irq_rise_cycle;
 real present_echo;
 real present_offset;
 bit present_truth;
+
+// A test can hold the sign of the residual: every sample of a CONVERGE or DATA
+// pair then gets tail_push_lsb times the sign of the model's u for that pair.
+// tail_sigma keeps sgn(res) * sgn(push) by pair and phase (index 2n + p).
+int tail_push_lsb;
+bit present_pushed;
+int present_push;
+int tail_sigma[longint];
+longint tail_push_against;
 tb_sample_t sample_q[$];
 int resid_phase_errors;
 
@@ -333,6 +344,8 @@ function automatic void capture_strobe();
   sample.echo = present_echo;
   sample.offset = present_offset;
   sample.truth = present_truth;
+  sample.pushed = present_pushed;
+  sample.push = present_push;
   sample_q.push_back(sample);
   if (strobe_phase == 1) begin
     gap = int'(cycle - last_pair_cycle);
@@ -572,6 +585,7 @@ function automatic void observe_block();
       sample = sample_q.pop_front();
       if (sample.phase != int'(dut.residual.phase)) resid_phase_errors++;
       for (int w = 0; w < 2; w++) erle_feed(w, sample, longint'($signed(dut.residual.value)));
+      if (sample.pushed) note_push(sample, longint'($signed(dut.residual.value)));
     end
   end
   if (dut.eq_in.valid) begin
@@ -619,6 +633,31 @@ function automatic void far_align(real ticks);
   hek_chan_config("far_phase", far_phase_now);
 endfunction
 
+// The model has already begun the slot of the coming strobe, so its u is that
+// of the sample's own pair.
+function automatic void push_sample(inout int data);
+  int unit;
+  int phase;
+  phase = hek_model_phase();
+  present_pushed = tail_push_lsb != 0 && (phase == int'(PhConverge) || phase == int'(PhData));
+  present_push = 0;
+  if (!present_pushed) return;
+  unit = hek_model_tail_unit();
+  present_push = unit > 0 ? tail_push_lsb : (unit < 0 ? -tail_push_lsb : 0);
+  data += present_push;
+  if (data > 2047) data = 2047;
+  if (data < -2048) data = -2048;
+endfunction
+
+function automatic int sign_of(longint value);
+  return value > 0 ? 1 : (value < 0 ? -1 : 0);
+endfunction
+
+function automatic void note_push(tb_sample_t sample, longint resid);
+  tail_sigma[2 * sample.pair + sample.phase] = sign_of(resid) * sign_of(sample.push);
+  if (sample.push != 0 && sign_of(resid) != sign_of(sample.push)) tail_push_against++;
+endfunction
+
 // channel step and the strobe faults between the channel and the block
 function automatic void step_channel();
   int chan_strobe;
@@ -652,6 +691,7 @@ function automatic void step_channel();
   if (chan_strobe != 0) begin
     present_echo   = hek_chan_echo();
     present_offset = hek_chan_offset();
+    push_sample(data_out);
   end
   if (extra_countdown > 0) begin
     extra_countdown--;

@@ -65,7 +65,7 @@ task automatic tail_truth_report(input int latency, input int gain[2],
     truth = tail_truth(p, latency, pole);
     $display(
         "%s %s: k_%0d read %0.4f LSB (model %0.4f, twin %0.4f), least-squares gain of the table %0.4f LSB at pole %0d",
-        test_name, cable_name, p, read_lsb, real'(hek_model_tail_gain(p)) / 65536.0,
+        test_name, cable_name, p, read_lsb, real'(hek_model_tail_gain(p)) / real'(1 << TailGainFraction),
         hek_twin_echo_tail_gain(p), truth, pole);
     tb_check(magnitude(read_lsb - truth) <= TailGainTolerance * magnitude(truth) + TailGainFloor,
              $sformatf("k_%0d reads %0.4f LSB, the table's gain is %0.4f LSB", p, read_lsb, truth));
@@ -306,9 +306,189 @@ task automatic test_tail_reset();
   require_streams("tail_reset", '{SPhase, SDac, SResid});
 endtask
 
+// 4. TAIL_STEP 31, 19, 18 and 17 on a residual whose sign the test holds. The far
+// end is silent, and every sample of a CONVERGE or DATA pair gets TailPushLsb
+// times the sign of u for its pair, far above the rest of the residual, so every
+// LMS slot moves k_p by +2^(18 - shift), one read LSB per 2^(shift - 8) slots.
+// The test counts the slots and each one's sigma from the residual it saw, and
+// every read of HEK_TAIL_GAIN must show k_p as counted. The scoreboard checks
+// the same reads against the model.
+localparam int TailPushLsb = 48;
+localparam int TailStepSegment = 3072;
+localparam int TailStepReadEvery = 1024;
+localparam int TailStepOrder[4] = '{31, 19, 18, 17};
+
+function automatic longint tail_step_size(int step);
+  return longint'(1) <<< (TailGainFraction - (step > TailShiftMax ? TailShiftMax : step));
+endfunction
+
+// An access that starts with no gap at the falling edge after slot cycle 4
+// completes in slot cycle 7, after the slot has taken TAIL_STEP and before its
+// update lands, so it belongs to the slot returned.
+task automatic apb_in_cycle_seven(input bit write, input int addr, input logic [31:0] wdata,
+                                  output logic [31:0] rdata, output longint slot);
+  int saved_gap;
+  bit error;
+  do @(negedge clk); while (slot_cycle != 4 || apb_busy);
+  slot = attempt_slot;
+  saved_gap = apb_max_gap;
+  apb_max_gap = 0;
+  apb_transfer(write, addr, wdata, rdata, error);
+  apb_max_gap = saved_gap;
+  tb_check(!error, $sformatf("APB %s of 0x%02x: pslverr", write ? "write" : "read", addr));
+endtask
+
+task automatic test_tail_step();
+  bit reached;
+  bit in_order;
+  int segment;
+  int reads;
+  int reads_counted;
+  int lms_slots;
+  int up_steps;
+  int segment_first_read[4][2];
+  int segment_last_read[4][2];
+  longint gain_counted[2];
+  longint loaded[2];
+  longint last_slot_of[4];
+  longint counted_to;
+  longint first_update;
+  longint slot;
+  longint next_read;
+  longint step_units;
+  logic [31:0] value;
+  logic [31:0] written;
+  corner_begin(StartupCycles + 400_000, 1'b0);
+  far_follows_link = 1'b0;
+  apb_write(addr_converge, 32'h0040_0AFF);
+  // TAIL_STEP 16 alone sets bit 16 and reads back as written
+  written = (32'(16) << TailStepShift) | (32'h1 << TailEnBit) | 32'(SpecTailPoleReset);
+  apb_write(addr_tail, written);
+  apb_read(addr_tail, value);
+  tb_check(value == written, $sformatf("HEK_TAIL reads 0x%08x after 0x%08x", value, written));
+  written = (32'(TailStepOrder[0]) << TailStepShift) | (32'h1 << TailEnBit) | 32'(SpecTailPoleReset);
+  apb_write(addr_tail, written);
+  apb_read(addr_tail, value);
+  tb_check(value == written, $sformatf("HEK_TAIL reads 0x%08x after 0x%08x", value, written));
+  train_start();
+  wait_tail_loaded(CornerLatency, reached);
+  if (!reached) return;
+  for (int p = 0; p < 2; p++) begin
+    loaded[p] = longint'(hek_model_tail_gain(p));
+    gain_counted[p] = loaded[p];
+    tb_check((loaded[p] & 3) == 0, $sformatf("the model loads k_%0d = %0d with a low bit set", p,
+                                            loaded[p]));
+  end
+
+  // nothing ends HOLD on a silent line, so noise stands in for the far end there
+  hold_noise_burst(reached);
+  if (!reached) return;
+  wait_phase(PhConverge, 400_000, reached);
+  tb_check(reached, "CONVERGE not reached");
+  if (!reached) return;
+  tail_push_lsb = TailPushLsb;
+  // The first CONVERGE slot has a HOLD pair before it and updates nothing.
+  first_update = entry_slot[PhConverge] + 1;
+  counted_to = first_update - 1;
+  for (int i = 0; i < 4; i++) last_slot_of[i] = -1;
+  lms_slots = 0;
+  up_steps = 0;
+  reads = 0;
+  reads_counted = 0;
+  in_order = 1'b1;
+
+  for (segment = 0; segment < 4; segment++) begin
+    if (segment > 0) begin
+      written = (32'(TailStepOrder[segment]) << TailStepShift) | (32'h1 << TailEnBit) |
+          32'(SpecTailPoleReset);
+      apb_in_cycle_seven(1'b1, addr_tail, written, value, slot);
+      last_slot_of[segment-1] = slot;
+      apb_read(addr_tail, value);
+      tb_check(value == written, $sformatf("HEK_TAIL reads 0x%08x after 0x%08x", value, written));
+    end
+    next_read = attempt_slot;
+    for (int r = 0; r <= TailStepSegment / TailStepReadEvery; r++) begin
+      if (r > 0) begin
+        next_read += TailStepReadEvery;
+        while (attempt_slot < next_read && cycle < cycle_budget) @(posedge clk);
+      end
+      apb_in_cycle_seven(1'b0, addr_tail_gain, '0, value, slot);
+      reads++;
+      if (dut.phase != PhConverge && dut.phase != PhData) in_order = 1'b0;
+
+      // the updates of slots up to slot - 1 have landed
+      for (longint s = counted_to + 1; s < slot; s++) begin
+        int step;
+        step = TailStepOrder[3];
+        for (int i = 3; i >= 0; i--) if (last_slot_of[i] < 0 || s <= last_slot_of[i]) step = TailStepOrder[i];
+        step_units = tail_step_size(step);
+        lms_slots++;
+        for (int p = 0; p < 2; p++) begin
+          longint index;
+          index = 2 * (s - 1) + p;
+          if (!tail_sigma.exists(index)) begin
+            tb_error($sformatf("no residual of pair %0d phase %0d was seen with the push", s - 1, p));
+            continue;
+          end
+          if (tail_sigma[index] > 0) up_steps++;
+          gain_counted[p] += tail_sigma[index] * step_units;
+        end
+      end
+      if (slot > counted_to + 1) counted_to = slot - 1;
+
+      for (int p = 0; p < 2; p++) begin
+        int read;
+        int expected;
+        read = int'($signed(value[16*p+:16]));
+        expected = int'(gain_counted[p] >>> TailGainReadShift);
+        if (r == 0) segment_first_read[segment][p] = read;
+        segment_last_read[segment][p] = read;
+        if (read == expected) reads_counted++;
+        else begin
+          tb_error($sformatf(
+                   "TAIL_STEP %0d, slot %0d: K%0d reads %0d, the count of LMS slots gives %0d (k_p %0d)",
+                   TailStepOrder[segment], slot, p, read, expected, gain_counted[p]));
+        end
+      end
+    end
+  end
+  tail_push_lsb = 0;
+
+  for (segment = 0; segment < 4; segment++) begin
+    $display(
+        "tail_step %s: TAIL_STEP %0d over %0d slots, K0 %0d to %0d, K1 %0d to %0d (Q7.8), %0d slots per read LSB",
+        cable_name, TailStepOrder[segment], TailStepSegment, segment_first_read[segment][0],
+        segment_last_read[segment][0], segment_first_read[segment][1],
+        segment_last_read[segment][1], (1 << TailGainReadShift) / tail_step_size(
+        TailStepOrder[segment]));
+  end
+  $display(
+      "tail_step %s: k_p loaded %0d %0d, counted %0d %0d (Q7.18) over %0d LMS slots, %0d of %0d phase steps up, %0d pushed residuals against the push, %0d of %0d reads as counted, %0d exact against the model in CONVERGE/DATA",
+      cable_name, loaded[0], loaded[1], gain_counted[0], gain_counted[1], lms_slots, up_steps,
+      2 * lms_slots, tail_push_against, reads_counted, 2 * reads,
+      tail_gain_exact[PhConverge] + tail_gain_exact[PhData]);
+  tb_check(in_order, "the phase left CONVERGE and DATA while the steps ran");
+  tb_check(tail_push_against == 0, $sformatf("%0d residuals had the sign opposite to the push",
+                                            tail_push_against));
+  tb_check(lms_slots >= 4 * TailStepSegment, $sformatf("only %0d LMS slots counted", lms_slots));
+  for (segment = 0; segment < 4; segment++) begin
+    for (int p = 0; p < 2; p++) begin
+      tb_check(segment_last_read[segment][p] - segment_first_read[segment][p] >=
+                   int'(longint'(TailStepSegment) * tail_step_size(TailStepOrder[segment]) >>>
+                        TailGainReadShift) - 1,
+               $sformatf("K%0d moved %0d LSB at TAIL_STEP %0d", p,
+                         segment_last_read[segment][p] - segment_first_read[segment][p],
+                         TailStepOrder[segment]));
+    end
+  end
+  tb_check(tail_gain_exact[PhConverge] + tail_gain_exact[PhData] >= reads,
+           "a read of k_p in CONVERGE or DATA was not exact against the model");
+  require_streams("tail_step", '{SPhase, SDac, SResid});
+endtask
+
 function automatic bit is_tail_test(string name);
   case (name)
-    "tail_exact", "tail_freeze", "tail_reset": return 1'b1;
+    "tail_exact", "tail_freeze", "tail_reset", "tail_step": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -318,6 +498,7 @@ task automatic run_tail_test(string name);
     "tail_exact": test_tail_exact();
     "tail_freeze": test_tail_freeze();
     "tail_reset": test_tail_reset();
+    "tail_step": test_tail_step();
     default: tb_error($sformatf("unknown tail test %s", name));
   endcase
 endtask
