@@ -387,7 +387,10 @@ task automatic test_tail_step();
   tb_check(reached, "CONVERGE not reached");
   if (!reached) return;
   tail_push_lsb = TailPushLsb;
-  // The first CONVERGE slot has a HOLD pair before it and updates nothing.
+  // The slot monitor notes the entry once the monitor has seen the slot's first
+  // cycle. The first CONVERGE slot has a HOLD pair before it and updates nothing.
+  repeat (4) @(negedge clk);
+  tb_check(entries[PhConverge] == 1, $sformatf("%0d entries to CONVERGE", entries[PhConverge]));
   first_update = entry_slot[PhConverge] + 1;
   counted_to = first_update - 1;
   for (int i = 0; i < 4; i++) last_slot_of[i] = -1;
