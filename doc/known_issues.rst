@@ -17,14 +17,6 @@ and reports them without failing.
 
    * - item
      - reason
-   * - ``probe_init`` on c_noecho, seeds 7 and 11
-     - On the line without echo the residual error power after 50,000 symbols of
-       LMS (the estimate and the DC error against the truth, with the far end
-       transmitting) is 1.88 and 1.53 dB higher with the tail than without it,
-       above the 0.5 dB that the test allows. The tail's sign-sign LMS moves k_p
-       on the far end's signal alone there. Seed 13 loses 0.25 dB. The 0.5 dB
-       rule is stated for ERLE, which this line does not have, so the test holds
-       the error power to it instead.
    * - ``make eq`` on the routed netlist of the tree with the echo tail
      - Equivalence checking of the routed netlist against the RTL ended without an
        answer after its budget of 3,600 s: 147 compare points were not decided,
@@ -36,7 +28,7 @@ and reports them without failing.
      - The target is stated with the far end transmitting, and the open line has
        none (its table's far-end response is zero). ``probe_init`` takes the figure
        with the line silent instead and prints it beside the target without
-       checking it: 47.92, 48.20 and 47.13 dB on seeds 7, 11 and 13, against
+       checking it: 47.91, 48.19 and 47.13 dB on seeds 7, 11 and 13, against
        47.96 dB initial (``make test TEST=probe_init CABLE=c1000_open SEED=7``,
        and 11 and 13).
 
@@ -172,13 +164,19 @@ Weaknesses
 - ``POLE`` 12 to 15 leave 5 to 37% of a cold start in u after the warm start, and
   their P_p saturates at a raw offset of 352 to 1,127 LSB, which leaves a false
   tail (``make twin-tail``, rows reach).
-- The converged ERLE on c_tail is 55.3 to 55.9 dB over three seeds, within 1 dB of
-  the target, and on short 56.8 to 57.2 dB.
-- With the echo tail, the converged ERLE with the far end transmitting comes
-  closest to the 0.5 dB allowed on c_tail and short with seed 7: 56.62 against
-  57.09 dB (0.46 dB) and 56.67 against 57.08 dB (0.41 dB) without the tail, on
-  the same line (``make test TEST=probe_init CABLE=c_tail SEED=7``). The other
-  cables and seeds lose at most 0.32 dB, and the initial figures at most 0.07 dB.
+- The converged ERLE with the far end transmitting is 56.42 to 57.05 dB on c_tail
+  and 57.06 to 57.78 dB on short over seeds 7, 11 and 13, within 1.5 dB of the
+  55 dB target (``make test TEST=probe_init CABLE=c_tail SEED=13``, and the
+  other seeds and short).
+- At the reset ``TAIL_STEP`` 18 the tail costs at most 0.04 dB of the converged
+  ERLE with the far end transmitting, on c_tail with seed 7 (57.05 against 57.09
+  dB) and on c1000 with seed 13 (61.04 against 61.08 dB), and at most 0.07 dB of
+  an initial figure (short, seed 7, 77.34 against 77.42 dB). On the line without
+  echo it raises the residual error power after LMS by 0.13, 0.16 and 0.06 dB on
+  seeds 7, 11 and 13 (``make test TEST=probe_init CABLE=c_noecho SEED=11``, and
+  the other cables and seeds). That is within the 0.5 dB allowed, but several
+  times the 0.01 to 0.04 dB that the twin's table in the specification gives for
+  the same seeds, so the table understates what the block loses there.
 - The reference model predicts readback completion, TDR completion and a few
   status bits only within bounds, so the testbench masks those bits for a few
   cycles after they can change.
