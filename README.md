@@ -82,9 +82,8 @@ register defaults unless the test sets a field. The cable models are those of
 
 Release 1.0 is not declared yet. Every feature is built, and every target of the
 requirements is met except the 55 dB after LMS on the open line, which needs a far
-end that the open line has none of and is listed. Two listed items are open: `probe_init` on the line
-without echo fails its own check on the echo tail's LMS noise (seeds 7 and 11),
-and `make eq` gave no answer within its budget on the tree with the tail.
+end that the open line has none of and is listed. One listed item is open: `make eq` gave no
+answer within its budget on the tree with the tail.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -92,7 +91,7 @@ and `make eq` gave no answer within its budget on the tree with the tail.
 | setup slack at 75 MHz, slow corner, before layout | not negative | +0.40 ns with ideal clocks and wires by fan-out, +2.01 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 77.2 (77.4, 77.4), c300_stub 83.6 (82.7, 83.7), short 77.3 (77.2, 77.3), c_tail 64.3 (64.2, 64.3), c1000_open 48.0 (48.0, 48.0) dB with the echo tail; 31.8 dB on c1000_open without it | `make test TEST=probe_init CABLE=... SEED=...` |
-| ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.2 (61.0, 61.0), c300_stub 61.2 (61.3, 61.1), short 56.7 (57.6, 57.5), c_tail 56.6 (56.5, 56.4) dB with the tail, at most 0.47 dB below the same line without it; c1000_open has no far end, 47.9 (48.2, 47.1) dB with the line silent, listed | `make test TEST=probe_init CABLE=... SEED=...` |
+| ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.19 (61.15, 61.04), c300_stub 61.51 (61.38, 61.19), short 57.06 (57.78, 57.56), c_tail 57.05 (56.64, 56.42) dB with the tail, at most 0.04 dB below the same line without it; c1000_open has no far end, 47.91 (48.19, 47.13) dB with the line silent, listed | `make test TEST=probe_init CABLE=... SEED=...` |
 | initial ERLE with a 0.37 LSB offset and an echo 20 dB below full scale | at least 45 dB | 73.3 dB | `make test TEST=dc_fraction CABLE=c1000 SEED=23` |
 | slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 7,422, 30.1 dB (27.5 dB over the first 2,000 DATA symbols), 0 errors in 200,079 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
 | slave mode, c1000 -100 ppm | as above | DATA after 7,502, 30.1 dB (24.7 dB over the first 2,000), 0 errors in 200,061 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
