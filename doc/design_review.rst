@@ -645,8 +645,7 @@ arithmetic, and figures in the fixes name the run that measured them.
        most 0.04 dB on that line over three seeds.
      - ``make twin-tail``, which fails when a far-end row at the reset step loses
        more than 0.5 dB, and ``probe_init`` on c_noecho with seeds 7, 11 and 13,
-       not yet run on the RTL of this change. Until it is, the failure stays
-       listed in the known issues.
+       where the RTL now loses 0.13, 0.16 and 0.06 dB and passes.
    * - G2
      - The register header kept the 4-bit field. ``HEK_SET(HEK_TAIL_STEP, 18)``
        gives 0x2000, which is ``TAIL_STEP`` 2, a step 65,536 times the intended
@@ -659,9 +658,9 @@ arithmetic, and figures in the fixes name the run that measured them.
        model must take the wider field and k_p's two bits as well.
      - the register unit testbench, which compares the header's masks and reset
        values with its own map, reads the reset value 0x00012105, and writes and
-       reads every ``TAIL_STEP`` from 0 to 31 and bit 16 alone. The top-level
-       tail tests, which read ``HEK_TAIL_GAIN`` against the model, were not run on
-       this change.
+       reads every ``TAIL_STEP`` from 0 to 31 and bit 16 alone, ``make
+       model-test``, and the top-level tail tests, which read ``HEK_TAIL_GAIN``
+       against the model taken up to the wider field and k_p.
    * - G3
      - The bound of t_p against k_p * u grows with 1 / (1 - r). At pole 15 it is
        1,536 units of 2^-16 LSB (0.023 LSB), six steps of t_p >>> 8, and the
@@ -702,11 +701,11 @@ arithmetic, and figures in the fixes name the run that measured them.
      - minor
      - The EC unit testbench draws ``TAIL_STEP`` from 0 to 31, runs one attempt
        above 18 in every run, and compares k_p in full and t_p with its own model
-       in every slot, so a step taken as anything but 18 shows in the next slot. A top-level directed case (``TAIL_STEP`` 31
-       against 18 and 17, with a residual of one sign, reading ``HEK_TAIL_GAIN``
-       every 1,024 slots) is not yet in the suite and is listed in the known
-       issues.
-     - the EC unit testbench
+       in every slot, so a step taken as anything but 18 shows in the next slot.
+       ``tail_step`` runs ``TAIL_STEP`` 31, 19, 18 and 17 at the top level on a
+       residual whose sign the testbench holds to that of u, and every read of
+       ``HEK_TAIL_GAIN`` must match the count of LMS slots.
+     - the EC unit testbench and ``tail_step``
    * - G8
      - The table's column "LMS off" is the twin's run without the tail's LMS,
        while a ``TAIL_STEP`` of 0 is a step of 1 LSB, not off.
