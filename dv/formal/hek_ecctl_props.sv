@@ -126,6 +126,11 @@ module hek_ecctl_props
   assert property (@(posedge clk_i) !rst_ni || seen_q == slot_seen_q);
   f_adds_bound :
   assert property (@(posedge clk_i) !rst_ni || adds_ok);
+  f_product_holds :
+  assert property (@(posedge clk_i) !rst_ni || lane_cmd_o.tree_op != TreeProduct
+      || (lane_cmd_o.operand == '0 && !lane_cmd_o.first && lane_cmd_o.alu_op != AluLoad));
+  f_sign_once :
+  assert property (@(posedge clk_i) !rst_ni || (lane_cmd_o.plus & lane_cmd_o.minus) == '0);
 `else
   p_write_with_shift :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -135,6 +140,12 @@ module hek_ecctl_props
       lane_cmd_o.tree_op == TreeSelect |-> lane_cmd_o.acc_first);
   p_adds_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adds_ok);
+  p_product_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_cmd_o.tree_op == TreeProduct
+      |-> lane_cmd_o.operand == '0 && !lane_cmd_o.first && lane_cmd_o.alu_op != AluLoad);
+  p_sign_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lane_cmd_o.plus & lane_cmd_o.minus) == '0);
 `endif
 
 endmodule
