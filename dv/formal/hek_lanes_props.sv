@@ -147,12 +147,13 @@ module hek_lanes_props
     end
   end
 
-  // The two lane tasks prove disjoint groups and run side by side. The tail group
-  // needs no bank property to close, and leaving those out keeps the past copy of
-  // every bank out of its model.
+  // The lane tasks prove disjoint groups and run side by side. The tail tasks need no
+  // bank property to close, and leaving those out keeps the past copy of every bank
+  // out of their model. A tail task proves the lanes its two defines name.
 `ifdef HEK_FORMAL_TAIL
   f_tail_exact :
-  assert property (@(posedge clk_i) !started_q || !shift_past_q || tail_exact[0]);
+  assert property (@(posedge clk_i) !started_q || !shift_past_q
+      || &tail_exact[`HEK_FORMAL_TAIL_LAST:`HEK_FORMAL_TAIL_FIRST]);
 `else
   f_bank_held :
   assert property (@(posedge clk_i) !started_q || shift_past_q || &bank_held);
