@@ -10,7 +10,12 @@ module hek_lanes_props
     input hek_lane_cmd_t                   lane_cmd_i,
     input hek_tail_start_t                 tail_i,
     input hek_lane_rsp_t                   lane_rsp_o,
-    input logic signed     [WordWidth-1:0] bank_q    [NumLanes][BankDepth]
+    input logic signed     [WordWidth-1:0] bank_q    [NumLanes][BankDepth],
+    input logic signed     [TreeWidth-1:0] level1    [NumLanes/2],
+    input logic signed     [TreeWidth-1:0] level2    [NumLanes/4],
+    input logic signed     [TreeWidth-1:0] level3    [NumLanes/8],
+    input logic signed     [TreeWidth-1:0] level4,
+    input logic signed     [TreeWidth-1:0] tree_sum
 );
 
   // reference arithmetic in 32 bits, which no legal sum can reach
@@ -27,12 +32,18 @@ module hek_lanes_props
     return value;
   endfunction
 
-  // expected tail of each lane and the expected tree sum, from the head words alone
+  // magnitude bound in units of 2^19, the largest tree input and start value
+  function automatic logic bounded(ref_t value, int unsigned units);
+    ref_t limit;
+    limit = ref_t'(units) <<< (CoefWidth - 1);
+    return value <= limit && value >= -limit;
+  endfunction
+
+  // expected tail and tree input of each lane, from the head words alone
   ref_t expected_tail [NumLanes];
-  ref_t expected_tree;
+  ref_t lane_term     [NumLanes];
 
   always_comb begin
-    expected_tree = '0;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       ref_t base;
       ref_t delta;
@@ -46,14 +57,93 @@ module hek_lanes_props
       end else begin
         expected_tail[lane] = saturate(base + delta);
       end
+      lane_term[lane] = '0;
       if (lane_cmd_i.tree_op == TreeProduct && lane_cmd_i.plus[lane]) begin
-        expected_tree = expected_tree + coef;
+        lane_term[lane] = coef;
       end else if (lane_cmd_i.tree_op == TreeProduct && lane_cmd_i.minus[lane]) begin
-        expected_tree = expected_tree - coef;
-      end else if (lane_cmd_i.tree_op == TreeSelect && lane_cmd_i.lane == LaneIndexWidth'(lane)) begin
-        expected_tree = expected_tree + coef;
+        lane_term[lane] = -coef;
+      end else if (lane_cmd_i.tree_op == TreeSelect
+                   && lane_cmd_i.lane == LaneIndexWidth'(lane)) begin
+        lane_term[lane] = coef;
       end
     end
+  end
+
+  // The expected tree sum adds the lanes in pairs, the pairs in pairs and so on, in the
+  // grouping of the lanes' own adders, so that the proof can follow the tree a level at
+  // a time.
+  ref_t pair_sum [NumLanes/2];
+  ref_t quad_sum [NumLanes/4];
+  ref_t octet_sum[NumLanes/8];
+  ref_t expected_tree;
+
+  always_comb begin
+    for (int unsigned pair = 0; pair < NumLanes / 2; pair++) begin
+      pair_sum[pair] = lane_term[2*pair] + lane_term[2*pair+1];
+    end
+    for (int unsigned quad = 0; quad < NumLanes / 4; quad++) begin
+      quad_sum[quad] = pair_sum[2*quad] + pair_sum[2*quad+1];
+    end
+    for (int unsigned octet = 0; octet < NumLanes / 8; octet++) begin
+      octet_sum[octet] = quad_sum[2*octet] + quad_sum[2*octet+1];
+    end
+    expected_tree = octet_sum[0] + octet_sum[1] + octet_sum[2];
+  end
+
+  // The lanes' adders take a negated lane as its ones' complement and its +1 as a
+  // carry-in elsewhere. Counting the adders level by level, then the last adder and the
+  // accumulator, lane b's +1 enters adder b. So every adder's result is the sum of its
+  // lanes plus a small carry count, which the node lemmas below state level by level.
+  // Each holds only with the pair, quad or octet sum within its bound, which the next
+  // level needs to rule out a wrap in 25 bits.
+  localparam int unsigned Level2Carry = NumLanes / 2;
+  localparam int unsigned Level3Carry = Level2Carry + NumLanes / 4;
+  localparam int unsigned Level4Carry = Level3Carry + NumLanes / 8;
+  localparam int unsigned TreeCarry = Level4Carry + 1;
+  localparam int unsigned AccCarry = TreeCarry + 1;
+
+  typedef logic signed [TreeWidth-1:0] node_t;
+  typedef logic signed [5:0] carry_t;
+
+  logic  [NumLanes-1:0] negated;
+  carry_t               carry1         [NumLanes/2];
+  carry_t               carry2         [NumLanes/4];
+  carry_t               carry3         [NumLanes/8];
+  carry_t               carry4;
+  logic  [NumLanes/2-1:0] level1_exact;
+  logic  [NumLanes/4-1:0] level2_exact;
+  logic  [NumLanes/8-1:0] level3_exact;
+  logic                 level4_exact;
+  logic                 tree_exact;
+
+  assign negated = lane_cmd_i.tree_op == TreeProduct ? lane_cmd_i.minus : '0;
+
+  always_comb begin
+    for (int unsigned pair = 0; pair < NumLanes / 2; pair++) begin
+      carry1[pair] = carry_t'(negated[pair]) - carry_t'(negated[2*pair])
+          - carry_t'(negated[2*pair+1]);
+      level1_exact[pair] = `HEK_UNKNOWN(pair_sum[pair])
+          || level1[pair] == node_t'(pair_sum[pair]) + node_t'(carry1[pair])
+          && bounded(pair_sum[pair], 2);
+    end
+    for (int unsigned quad = 0; quad < NumLanes / 4; quad++) begin
+      carry2[quad] = carry1[2*quad] + carry1[2*quad+1] + carry_t'(negated[Level2Carry+quad]);
+      level2_exact[quad] = `HEK_UNKNOWN(quad_sum[quad])
+          || level2[quad] == node_t'(quad_sum[quad]) + node_t'(carry2[quad])
+          && bounded(quad_sum[quad], 4);
+    end
+    for (int unsigned octet = 0; octet < NumLanes / 8; octet++) begin
+      carry3[octet] = carry2[2*octet] + carry2[2*octet+1] + carry_t'(negated[Level3Carry+octet]);
+      level3_exact[octet] = `HEK_UNKNOWN(octet_sum[octet])
+          || level3[octet] == node_t'(octet_sum[octet]) + node_t'(carry3[octet])
+          && bounded(octet_sum[octet], 8);
+    end
+    carry4 = carry3[0] + carry3[1] + carry_t'(negated[Level4Carry]);
+    level4_exact = `HEK_UNKNOWN(octet_sum[0]) || `HEK_UNKNOWN(octet_sum[1])
+        || level4 == node_t'(octet_sum[0] + octet_sum[1]) + node_t'(carry4);
+    tree_exact = `HEK_UNKNOWN(expected_tree)
+        || ref_t'(tree_sum) == expected_tree - ref_t'(negated[AccCarry])
+        && bounded(expected_tree, NumLanes);
   end
 
   // shadow accumulators in 32 bits and the adds since each one was cleared
@@ -85,6 +175,20 @@ module hek_lanes_props
       shadow_q[acc_phase] <= expected_acc;
       adds_q[acc_phase]   <= lane_cmd_i.acc_first ? 3'd1 : adds_q[acc_phase] + 3'd1;
     end
+  end
+
+  // A phase's sum holds its start value and one tree result per add, so it stays within
+  // (1 + 24 * adds) * 2^19, below the 2^26 of the accumulator for four adds.
+  logic [1:0] acc_exact;
+  logic [1:0] acc_bounded;
+
+  always_comb begin
+    for (int unsigned phase = 0; phase < 2; phase++) begin
+      acc_bounded[phase] = `HEK_UNKNOWN(shadow_q[phase])
+          || bounded(shadow_q[phase], 1 + NumLanes * int'(adds_q[phase]));
+    end
+    acc_exact[0] = `HEK_UNKNOWN(shadow_q[0]) || ref_t'($signed(lane_rsp_o.acc0)) == shadow_q[0];
+    acc_exact[1] = `HEK_UNKNOWN(shadow_q[1]) || ref_t'($signed(lane_rsp_o.acc1)) == shadow_q[1];
   end
 
   // the words of the cycle before
@@ -133,7 +237,7 @@ module hek_lanes_props
     initial_q <= 1'b0;
   end
 
-  // a lane never gets plus and minus together, which hek_lanes asserts itself
+  // a lane never gets plus and minus together, which hek_ecctl proves as f_sign_once
   always_comb begin
     if (initial_q) begin
       assume (!rst_ni);
@@ -154,6 +258,49 @@ module hek_lanes_props
   f_tail_exact :
   assert property (@(posedge clk_i) !started_q || !shift_past_q
       || &tail_exact[`HEK_FORMAL_TAIL_LAST:`HEK_FORMAL_TAIL_FIRST]);
+`elsif HEK_FORMAL_SUMS
+  // a product pass holds every word, which hek_ecctl proves as f_product_holds
+  f_product_holds :
+  assume property (@(posedge clk_i) !rst_ni || lane_cmd_i.tree_op != TreeProduct
+      || (lane_cmd_i.operand == '0 && !lane_cmd_i.first && lane_cmd_i.alu_op != AluLoad));
+
+  // The whole tree in one proof had not ended after ten minutes. Each level task cuts
+  // the adders and sums of the level before (cutpoint in its script) and assumes that
+  // level's lemma, which the task before proves, and the accumulator task cuts the
+  // tree and the expected tree sum and assumes the last lemma.
+`ifdef HEK_FORMAL_LEVEL1
+  f_tree_level1 :
+  assert property (@(posedge clk_i) !rst_ni || &level1_exact);
+`elsif HEK_FORMAL_LEVEL2
+  f_tree_level1 :
+  assume property (@(posedge clk_i) !rst_ni || &level1_exact);
+  f_tree_level2 :
+  assert property (@(posedge clk_i) !rst_ni || &level2_exact);
+`elsif HEK_FORMAL_LEVEL3
+  f_tree_level2 :
+  assume property (@(posedge clk_i) !rst_ni || &level2_exact);
+  f_tree_level3 :
+  assert property (@(posedge clk_i) !rst_ni || &level3_exact);
+`elsif HEK_FORMAL_LEVEL4
+  f_tree_level3 :
+  assume property (@(posedge clk_i) !rst_ni || &level3_exact);
+  f_tree_level4 :
+  assert property (@(posedge clk_i) !rst_ni || (level4_exact && tree_exact));
+`else
+  f_tree_level4 :
+  assume property (@(posedge clk_i) !rst_ni || tree_exact);
+  // tree results since the last start, which hek_ecctl proves as f_adds_bound
+  f_acc_adds :
+  assume property (@(posedge clk_i) !rst_ni || lane_cmd_i.tree_op == TreeOff
+      || lane_cmd_i.acc_first || adds_q[acc_phase] < 3'(MaxAdds));
+
+  f_acc_count :
+  assert property (@(posedge clk_i) adds_q[0] <= 3'(MaxAdds) && adds_q[1] <= 3'(MaxAdds));
+  f_acc_range :
+  assert property (@(posedge clk_i) acc_bounded[0] && acc_bounded[1]);
+  f_acc_exact :
+  assert property (@(posedge clk_i) acc_exact[0] && acc_exact[1]);
+`endif
 `else
   f_bank_held :
   assert property (@(posedge clk_i) !started_q || shift_past_q || &bank_held);
@@ -167,19 +314,16 @@ module hek_lanes_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_cmd_i.shift |=> &bank_shifted);
   p_tail_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_cmd_i.shift |=> &tail_exact);
-  // The accumulators are checked here only. Their proof did not finish within five
-  // minutes, even at four lanes, and the bound follows from the command contract,
-  // because four adds of at most 24 * 2^19 on a tail estimate below 2^19 stay below 2^26.
+  p_tree_levels :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &level1_exact && &level2_exact && &level3_exact && level4_exact && tree_exact);
+  p_acc_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adds_q[0] <= 3'(MaxAdds) && adds_q[1] <= 3'(MaxAdds));
+  p_acc_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_bounded[0] && acc_bounded[1]);
   p_acc_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (
-  `HEK_UNKNOWN(shadow_q[0])
-  || ref_t'($signed(
-      lane_rsp_o.acc0
-  )) == shadow_q[0]) && (
-  `HEK_UNKNOWN(shadow_q[1])
-  || ref_t'($signed(
-      lane_rsp_o.acc1
-  )) == shadow_q[1]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_exact[0] && acc_exact[1]);
   p_acc_adds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_cmd_i.tree_op != TreeOff && !lane_cmd_i.acc_first |-> adds_q[acc_phase] < 3'(MaxAdds));
@@ -193,5 +337,10 @@ bind hek_lanes hek_lanes_props u_lanes_props (
     .lane_cmd_i(lane_cmd_i),
     .tail_i    (tail_i),
     .lane_rsp_o(lane_rsp_o),
-    .bank_q    (bank_q)
+    .bank_q    (bank_q),
+    .level1    (level1),
+    .level2    (level2),
+    .level3    (level3),
+    .level4    (level4),
+    .tree_sum  (tree_sum)
 );
