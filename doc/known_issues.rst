@@ -43,14 +43,14 @@ Features not built yet
    * - feature
      - state
    * - proofs not done
-     - The lane accumulators are checked in simulation only, because their proof
-       did not end within five minutes. The lane proof assumes that every bank head
-       holds a correlation sum within 27 bits at the load pass, which the
-       requirements' bound on the period sum gives and an assertion checks in
-       simulation. The echo tail (``hek_ectail``) has no proof of its own, and its
-       arithmetic is checked by the EC unit testbench and the top-level tests. The LOAD and HOLD bounds are proved under
-       an assumption on the block results of ``hek_rxfront`` (at most one a slot,
-       and the next within 64 slots), which is checked in simulation only.
+     - The lane proofs assume that every bank head holds a correlation sum within
+       27 bits at the load pass, which the requirements' bound on the period sum
+       gives and an assertion checks in simulation, because no proof of the
+       correlation pass states it. The echo tail (``hek_ectail``) has no proof of
+       its own, and its arithmetic is checked by the EC unit testbench and the
+       top-level tests. The LOAD and HOLD bounds are proved under an assumption on
+       the block results of ``hek_rxfront`` (at most one a slot, and the next
+       within 64 slots), which is checked in simulation only.
    * - gate-level tests beyond reset
      - Synthesis drops the slicer fields q, d and data from hek_dfe's port because no
        unit reads them, so the testbench's slicer stream cannot be compared on the
@@ -222,9 +222,10 @@ Weaknesses
   helpers, which could be shared.
 - The equalizer checks of ``make model-test`` repeat the same start-up sequence of
   register writes, which could be one function.
-- The lane tail proof checks lane 0 of 24. Run alone with yices, the tail proof
-  of lanes 0 to 3 in one assertion had not ended after 150 seconds, and that of
-  all 24 lanes after 240, so the task stays at one lane.
+- The accumulator proof of the lanes climbs the reduction tree through statements
+  about each of its adders, which were written from the RTL and name its internal
+  signals. The accumulator property itself compares with sums computed from the
+  specification, but a change of the tree's structure needs new statements.
 - The phase of the far end printed by ``link2`` is taken at the end of the test,
   after a failing end has left DATA, so for a failing run it can be stale.
 - The cause cover points of ``dv/cov/hek_cover.sv`` count every phase change while

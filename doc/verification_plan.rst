@@ -512,10 +512,11 @@ test (``startup_master`` on ``c_noecho``) in the simulator named in
 ``tools/README.rst`` with every property file bound in. A task passes only when
 SymbiYosys ends in PASS. A failed or undecided proof, a time-out (180 s a task) or
 a missing tool or solver fails the target. On eight cores that other builds kept
-at a load average of 10 to 12, ``make formal JOBS=8`` took 68 seconds with the
-simulated test. Its longest task was ``hek_probe_backoff`` at 51 seconds, and no
-other task took more than 34. Run one at a time (``make formal JOBS=1``, 100
-seconds in all), the tasks took 2 to 15 seconds each and BACKOFF 32.
+at a load average of 7 to 10, ``make formal JOBS=8`` ran its 17 tasks in 99
+seconds and took 111 with the simulated test. Its longest task was
+``hek_lanes_level1`` at 72 seconds, and no other task took more than 64. Run one at
+a time (``make formal JOBS=1``, 262 seconds in all), the tasks took 2 to 28 seconds
+each, ``hek_lanes_level4`` 40.
 
 Each property file in ``dv/formal`` is bound to its unit and holds every property
 twice: as a clocked ``assert property`` of one expression for the proof, because
@@ -527,8 +528,11 @@ proof assumes it, and the other unit's proof asserts the same thing.
 Each property is proved in one task only, so that a task does not spend its time on
 another task's properties. The transmit and slot timing group of ``hek_probe`` is
 proved by ``hek_probe_transmit``, which assumes less than the phase and BACKOFF
-tasks, and the bank group of ``hek_lanes`` by ``hek_lanes_banks``. The tasks that
-leave a group out still close at their own depth without it.
+tasks. ``hek_lanes`` has ten tasks: the banks, the tails in four groups of six
+lanes, one for each level of the reduction tree and one for the accumulators. The
+tasks that leave a group out still close at their own depth without it. Every lane
+task uses the bitwuzla solver, because yices needed close to three minutes for the
+banks alone and did not finish the tails of four lanes within 150 seconds.
 
 .. list-table:: Proofs of ``make formal``
    :header-rows: 1
@@ -579,24 +583,36 @@ leave a group out still close at their own depth without it.
    * - ``hek_ecctl``
      - A lane ALU writes only when its bank shifts. A selected head always starts
        the accumulator. No accumulator takes more than four tree results before it
-       starts again. The proof assumes the slot timing and attempt control that
-       ``hek_probe_transmit`` proves, including the phase table's arcs at slot
-       starts. Because the registered lane command plans a pass from the next
-       slot's plan a cycle early, the proof also assumes the last four facts of
-       that row, which keep such a plan right or wrong only towards no pass.
-       Without them the induction finds slots that gain a pass unplanned.
+       starts again. A product pass has a zero operand and neither the first nor
+       the load operation, and no lane gets plus and minus together. The proof
+       assumes the slot timing and attempt control that ``hek_probe_transmit``
+       proves, including the phase table's arcs at slot starts. Because the
+       registered lane command plans a pass from the next slot's plan a cycle
+       early, the proof also assumes the last four facts of that row, which keep
+       such a plan right or wrong only towards no pass. Without them the
+       induction finds slots that gain a pass unplanned.
      - full size, induction depth 12
    * - ``hek_lanes_banks``
      - A bank that does not shift keeps its eight words, and a bank that shifts
        moves words 1 to 7 down unchanged, so one word is written per cycle, at the
-       tail. This task uses the bitwuzla solver, because yices needed close to
-       three minutes for it run alone.
+       tail.
      - 24 lanes, induction depth 2
-   * - ``hek_lanes_tails``
+   * - ``hek_lanes_tails0_5`` to ``hek_lanes_tails18_23``
      - The tail written by the first, add and load operations equals the saturated
        result computed in 32 bits, so no word wraps. The load adds twice the head
        to the operand, which carries twice C_p.
-     - 24 lanes, checked on lane 0 (the lanes are identical), induction depth 2
+     - 24 lanes, six in each task, induction depth 2
+   * - ``hek_lanes_level1`` to ``hek_lanes_level4``
+     - Every adder of the reduction tree gives the sum of its lanes' signed head
+       coefficients plus its carry count (below), and the sum of each pair, four,
+       eight and 24 lanes stays within 2, 4, 8 and 24 times 2^19. The tree's
+       result plus the last lane's carry-in is the sum of all 24.
+     - 24 lanes, one level a task, induction depth 1
+   * - ``hek_lanes_accs``
+     - Each accumulator equals its sum computed in 32 bits, the phase's start value
+       plus every tree result since, so it never wraps. After n results since its
+       start the sum stays within (1 + 24n) * 2^19, and n stays at most 4.
+     - 24 lanes, induction depth 2
    * - ``hek_ffe``
      - A bank holds or shifts by one word, and an LMS write moves a tap by at most
        2^11, so it never wraps.
@@ -607,17 +623,40 @@ leave a group out still close at their own depth without it.
      - full size, induction depth 2
 
 The read side of a bank needs no proof, because the lanes, the FFE and the DFE
-read a bank only at word 0 and every bank is a shift register. The lane
-accumulators are checked in simulation only (``p_acc_exact`` and ``p_acc_adds`` in
-``hek_lanes_props.sv``). Their proof did not end within five minutes, even at four
-lanes. Their bound follows from the ``hek_ecctl`` proof, because four results of
-at most 24 * 2^19 stay below the 2^26 that the 27-bit accumulator holds.
+read a bank only at word 0 and every bank is a shift register.
 
-The lane proofs assume that no lane gets plus and minus together, and that a
-load pass finds every head within 27 bits, which ``hek_lanes`` asserts in
-simulation. The second holds because a head then holds a correlation sum R[k] of
-32,767 raw 12-bit samples, at most 2048 * 32,767 in magnitude, which is below
-2^26.
+The whole tree in one proof had not ended after six minutes with boolector, nor
+after ten with bitwuzla, so the accumulator proof climbs the tree a level at a time.
+The tree adds a negated lane as the ones' complement of its head coefficient and
+takes the missing 1 as a carry-in of another adder. Counting the 23 adders level by
+level, adder b takes that of lane b, and the accumulator takes that of lane 23. The
+property file sums the expected lane inputs in the same pairs, fours and eights, and
+for every adder states that its result equals that sum plus its carry count (the
+carry-ins it takes less the negated lanes below it), and that the sum stays within
+its bound. ``hek_lanes_level1`` proves the first level from the heads and the
+command. Each later task cuts the adders and the sums of the level below with the
+``cutpoint`` command of its script, so that they can take any value, assumes that
+level's statement and proves its own. ``hek_lanes_accs`` cuts the tree's result and
+the expected total the same way, assumes the last statement and proves the
+accumulators by induction. A level's statement holds in every cycle on its own, so
+depth 1 proves it. This is sound because a cut signal can also take its real value,
+and the statement assumed about it is proved for the real signal by the task below.
+The statements were written from the adder structure of ``hek_lanes`` and name its
+internal signals, so a change of the tree needs new ones. In simulation
+``p_tree_levels`` checks all of them.
+
+The lane proofs assume that no lane gets plus and minus together, which the
+``hek_ecctl`` proof asserts, and that a load pass finds every head within 27 bits,
+which ``hek_lanes`` asserts in simulation. The second holds because a head then
+holds a correlation sum R[k] of 32,767 raw 12-bit samples, at most 2048 * 32,767 in
+magnitude, which is below 2^26. The tree and accumulator tasks also assume two facts
+that the ``hek_ecctl`` proof asserts. A product pass has a zero operand and neither
+the first nor the load operation, because the tree takes each product from the
+lane's ALU, which then passes the head through with the lane's sign. No accumulator
+takes more than four tree results before it starts again. With a start value below
+2^19 in magnitude (the 20-bit tail estimate) and each result at most 24 * 2^19, four
+results keep a sum within 97 * 2^19, below the 2^26 that the 27-bit accumulator
+holds.
 
 LOAD and HOLD wait on block results from ``hek_rxfront``, so their proofs assume
 how the results come. In LOAD and HOLD at most one result is counted in a slot,

@@ -101,7 +101,7 @@ without echo fails its own check on the echo tail's LMS noise (seeds 7 and 11).
 | two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 9,334 and 12,212, SNR 30.5 and 30.2 dB (master 33.7 and 33.8 dB, DATA 60,517 and 61,232 symbols after its own probe), over the first 2,000 DATA symbols 24.4 and 25.1 dB (master 25.4 and 25.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable, SNR 22 dB at both ends over the first 2,000 DATA symbols and over the run | 40 of 40 points at 0 ppm and 16 of 16 on c1000 at +100 and -100 ppm; lowest master figure over the first 2,000 DATA symbols 24.2 dB; no gate ran out | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | RTL line and branch coverage over both testbenches (every single-instance line, the start orders and `link2` on c1000 at +100 ppm) | at least 90% each | 98.2% of lines (1,084 of 1,104), 94.5% of branches (635 of 672), every plan cover point hit | `make coverage` |
-| formal proofs | every one passes | 9 of 9 tasks, and the bound properties hold in the simulated run | `make formal` |
+| formal proofs | every one passes | 17 of 17 tasks, and the bound properties hold in the simulated run | `make formal` |
 | layout of the whole design (37,247 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 47,961 cells, 801,820 um2, 61.7% of a 1,386,020 um2 die | `make pnr` |
 | setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.29 ns slow, +4.36 ns fast | `make pnr` |
 | hold slack after layout | not negative at the slow and fast corners | +0.18 ns slow, +0.09 ns fast | `make pnr` |
