@@ -318,46 +318,59 @@ module hek_tb2_end #(
     strobe_phase = 1 - strobe_phase;
   endfunction
 
+  // The per-cycle checks below build their messages only when they fail, and the
+  // cast to bit makes an unknown condition fail, as in tb_check.
   function automatic void check_ports_in_reset();
-    tb_check(
-        !dac_strobe && dac_symbol == 0 && !pcs_tx_req && !pcs_rx_valid && pcs_rx_symbol == 0 &&
-                 !pi_step && !pi_dir && prdata == 0 && !pready && !pslverr && !irq,
-        "an output is not zero during reset");
+    if (!bit'(!dac_strobe && dac_symbol == 0 && !pcs_tx_req && !pcs_rx_valid &&
+              pcs_rx_symbol == 0 && !pi_step && !pi_dir && prdata == 0 && !pready && !pslverr &&
+              !irq)) begin
+      tb_error("an output is not zero during reset");
+    end
   endfunction
 
   function automatic void check_ports();
     hek_phase_e phase;
     phase = hek_phase_e'(dut.phase);
-    tb_check(!$isunknown(
-             {
-               dac_strobe,
-               dac_symbol,
-               pcs_tx_req,
-               pcs_rx_valid,
-               pcs_rx_symbol,
-               pi_step,
-               pi_dir,
-               pready,
-               pslverr,
-               irq
-             }
-             ), "an output is unknown");
-    tb_check(dac_symbol != 2'b10, "dac_symbol_o carries the code 2'b10");
-    tb_check(pcs_rx_symbol != 2'b10, "pcs_rx_symbol_o carries the code 2'b10");
-    tb_check(!(dac_strobe && dac_previous), "dac_strobe_o longer than one cycle");
-    tb_check(!(pcs_tx_req && txreq_previous), "pcs_tx_req_o longer than one cycle");
-    tb_check(!(pcs_rx_valid && rxvalid_previous), "pcs_rx_valid_o longer than one cycle");
-    tb_check(!(pi_step && step_previous), "pi_step_o longer than one cycle");
-    tb_check(!pcs_tx_req || phase == PhConverge || phase == PhData, $sformatf(
-             "pcs_tx_req_o in phase %0d", phase));
-    tb_check(!pcs_rx_valid || phase == PhData, $sformatf("pcs_rx_valid_o in phase %0d", phase));
+    if (!bit'(!$isunknown(
+            {
+              dac_strobe,
+              dac_symbol,
+              pcs_tx_req,
+              pcs_rx_valid,
+              pcs_rx_symbol,
+              pi_step,
+              pi_dir,
+              pready,
+              pslverr,
+              irq
+            }
+        ))) begin
+      tb_error("an output is unknown");
+    end
+    if (!bit'(dac_symbol != 2'b10)) tb_error("dac_symbol_o carries the code 2'b10");
+    if (!bit'(pcs_rx_symbol != 2'b10)) tb_error("pcs_rx_symbol_o carries the code 2'b10");
+    if (!bit'(!(dac_strobe && dac_previous))) tb_error("dac_strobe_o longer than one cycle");
+    if (!bit'(!(pcs_tx_req && txreq_previous))) tb_error("pcs_tx_req_o longer than one cycle");
+    if (!bit'(!(pcs_rx_valid && rxvalid_previous))) begin
+      tb_error("pcs_rx_valid_o longer than one cycle");
+    end
+    if (!bit'(!(pi_step && step_previous))) tb_error("pi_step_o longer than one cycle");
+    if (!bit'(!pcs_tx_req || phase == PhConverge || phase == PhData)) begin
+      tb_error($sformatf("pcs_tx_req_o in phase %0d", phase));
+    end
+    if (!bit'(!pcs_rx_valid || phase == PhData)) begin
+      tb_error($sformatf("pcs_rx_valid_o in phase %0d", phase));
+    end
     if (slot_valid) begin
-      tb_check(!pcs_tx_req || slot_cycle == TxReqCycle, $sformatf(
-               "pcs_tx_req_o in slot cycle %0d", slot_cycle));
-      tb_check(!dac_strobe || slot_cycle == DacCycle, $sformatf(
-               "dac_strobe_o in slot cycle %0d", slot_cycle));
-      tb_check(!pi_step || slot_cycle == DacCycle, $sformatf(
-               "pi_step_o in slot cycle %0d", slot_cycle));
+      if (!bit'(!pcs_tx_req || slot_cycle == TxReqCycle)) begin
+        tb_error($sformatf("pcs_tx_req_o in slot cycle %0d", slot_cycle));
+      end
+      if (!bit'(!dac_strobe || slot_cycle == DacCycle)) begin
+        tb_error($sformatf("dac_strobe_o in slot cycle %0d", slot_cycle));
+      end
+      if (!bit'(!pi_step || slot_cycle == DacCycle)) begin
+        tb_error($sformatf("pi_step_o in slot cycle %0d", slot_cycle));
+      end
     end
     dac_previous = dac_strobe;
     txreq_previous = pcs_tx_req;
@@ -374,34 +387,46 @@ module hek_tb2_end #(
     int addr;
     access = psel && penable;
     addr   = int'(paddr) & 32'hFC;
-    tb_check(!pslverr || pready, "pslverr_o without pready_o");
-    tb_check(prdata == 0 || (access && pready && !pwrite), "prdata_o not zero outside a read");
+    if (!bit'(!pslverr || pready)) tb_error("pslverr_o without pready_o");
+    if (!bit'(prdata == 0 || (access && pready && !pwrite))) begin
+      tb_error("prdata_o not zero outside a read");
+    end
     if (!access) begin
-      tb_check(!pready, "pready_o outside an access phase");
+      if (!bit'(!pready)) tb_error("pready_o outside an access phase");
     end else if (!apb_armed) begin
-      tb_check(pready && pslverr, "an access without setup did not end at once with pslverr_o");
+      if (!bit'(pready && pslverr)) begin
+        tb_error("an access without setup did not end at once with pslverr_o");
+      end
     end else begin
       apb_access_cycles++;
-      if (apb_access_cycles == 1) tb_check(!pready, "pready_o in the first access cycle");
-      else tb_check(pready, "no pready_o in the second access cycle");
+      if (apb_access_cycles == 1) begin
+        if (!bit'(!pready)) tb_error("pready_o in the first access cycle");
+      end else if (!bit'(pready)) begin
+        tb_error("no pready_o in the second access cycle");
+      end
       if (pready && pwrite) begin
-        tb_check(pslverr == access_error(addr, 1'b1), $sformatf(
-                 "write of 0x%02x: pslverr %0d against the register map", addr, pslverr));
+        if (!bit'(pslverr == access_error(addr, 1'b1))) begin
+          tb_error($sformatf("write of 0x%02x: pslverr %0d against the register map", addr, pslverr
+                   ));
+        end
         if (!pslverr) hek_model_apb_write(addr, pwdata);
       end
       if (pready && !pwrite) begin
         exp_ok = hek_model_apb_read(addr, exp_data, exp_mask);
         read_checks++;
-        tb_check(pslverr == (exp_ok == 0), $sformatf(
-                 "read of 0x%02x: pslverr %0d, model %0d", addr, pslverr, exp_ok == 0));
+        if (!bit'(pslverr == (exp_ok == 0))) begin
+          tb_error($sformatf("read of 0x%02x: pslverr %0d, model %0d", addr, pslverr, exp_ok == 0));
+        end
         if (!pslverr) begin
-          tb_check((prdata & exp_mask) == (exp_data & exp_mask), $sformatf(
-                   "read of 0x%02x: 0x%08x, model 0x%08x under mask 0x%08x",
-                   addr,
-                   prdata,
-                   exp_data,
-                   exp_mask
-                   ));
+          if (!bit'((prdata & exp_mask) == (exp_data & exp_mask))) begin
+            tb_error($sformatf(
+                     "read of 0x%02x: 0x%08x, model 0x%08x under mask 0x%08x",
+                     addr,
+                     prdata,
+                     exp_data,
+                     exp_mask
+                     ));
+          end
         end
       end
     end
@@ -419,12 +444,14 @@ module hek_tb2_end #(
     if (dac_strobe) begin
       observe(SDac, slot_now, longint'(pam3_value(dac_symbol)), 0, 0);
       if (request_previous) begin
-        tb_check(taken_q.size() > 0 && pam3_code(pam3_value(taken_q[0])) == dac_symbol,
-                 "the DAC symbol is not the PCS symbol taken in this slot");
+        if (!bit'(taken_q.size() > 0 && pam3_code(pam3_value(taken_q[0])) == dac_symbol)) begin
+          tb_error("the DAC symbol is not the PCS symbol taken in this slot");
+        end
         if (taken_q.size() > 0) void'(taken_q.pop_front());
       end else begin
-        tb_check(slot_phase != PhConverge && slot_phase != PhData,
-                 "a CONVERGE or DATA slot sent a symbol that was not taken from the PCS");
+        if (!bit'(slot_phase != PhConverge && slot_phase != PhData)) begin
+          tb_error("a CONVERGE or DATA slot sent a symbol that was not taken from the PCS");
+        end
       end
     end else if (request_previous) begin
       tb_error("a PCS symbol was taken and not sent in the next cycle");
