@@ -7,7 +7,7 @@ COV_MIN ?= 90
 PROPERTY_SRC := $(sort $(wildcard dv/formal/hek_*_props.sv))
 BIND_SRC := $(PROPERTY_SRC) dv/cov/hek_cover.sv dv/cov/hek_cover_bind.sv
 COV_DEPS := $(RTL_F) $(RTL_SRC) $(TB_INC) $(DPI_OBJ) $(BIND_SRC) dv/formal/hek_props.svh \
-  dv/cov/hek_cov_main.cpp dv/cov/hek_cov.vlt
+  dv/cov/hek_cov_main.cpp dv/cov/hek_cov.vlt $(SIM_OPT_MK)
 
 # Suite lines of the coverage run. Every line of the single-instance testbench runs,
 # and of the link testbench every start-order test and link2 on c1000 at +100 ppm.
@@ -22,7 +22,7 @@ COV_LINK_LINES := ^(order_[a-z_]+ .*|link2 c1000 \+100)$$
 # because the report sums a point over its instances.
 VERILATOR_COV_FLAGS := --cc --exe --build --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
   -Wno-ZERODLY --timescale 1ps/1ps --x-initial unique --x-assign unique \
-  --build-jobs $(JOBS) --coverage-line --coverage-user
+  --build-jobs $(JOBS) --coverage-line --coverage-user $(SIM_MAKEFLAGS)
 
 # build top, folder, sources
 define cov_build

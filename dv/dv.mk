@@ -25,9 +25,13 @@ DPI_CC ?= gcc
 DPI_CFLAGS := -O2 -std=c11 -Wall -Wextra -Isw -Idv/c
 DPI_OBJ := $(patsubst dv/c/%.c,$(SIM_DIR)/dpi/%.o,$(DPI_SRC))
 
+# compiler settings of the C++ builds, passed to Verilator's own make
+SIM_OPT_MK := dv/sim_opt.mk
+SIM_MAKEFLAGS := -MAKEFLAGS --file=$(abspath $(SIM_OPT_MK))
+
 VERILATOR_TB_FLAGS := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
   -Wno-ZERODLY --timescale 1ps/1ps --x-initial unique --x-assign unique --top-module $(TB_TOP) \
-  --build-jobs $(JOBS)
+  --build-jobs $(JOBS) $(SIM_MAKEFLAGS)
 
 # the C side is compiled as C, then linked into the simulation
 $(SIM_DIR)/dpi/%.o: dv/c/%.c $(DPI_HDR)
@@ -35,7 +39,7 @@ $(SIM_DIR)/dpi/%.o: dv/c/%.c $(DPI_HDR)
 	$(DPI_CC) $(DPI_CFLAGS) -c $< -o $@
 
 # Verilator's own make does not see the C objects change, so the old binary goes first
-$(SIM_BIN): $(RTL_F) $(RTL_SRC) $(TB_SRC) $(TB_INC) $(DPI_OBJ)
+$(SIM_BIN): $(RTL_F) $(RTL_SRC) $(TB_SRC) $(TB_INC) $(DPI_OBJ) $(SIM_OPT_MK)
 	@mkdir -p $(SIM_DIR)
 	@rm -f $@
 	verilator $(VERILATOR_TB_FLAGS) -Mdir $(SIM_DIR) +incdir+dv/tb -f $(RTL_F) $(TB_SRC) \
@@ -52,7 +56,7 @@ TEST_BIN = $(if $(shell echo '$(TEST)' | grep -E '$(TB2_TEST_REGEX)'),$(TB2_BIN)
 SUITE_LINK_TESTS = $(shell grep -v '^\s*\#' dv/tests/suite.txt | awk '{print $$1}' | grep -E '$(TB2_TEST_REGEX)')
 
 # Verilator's own make does not see the C objects change, so the old binary goes first
-$(TB2_BIN): $(RTL_F) $(RTL_SRC) $(TB2_SRC) $(TB_INC) $(DPI_OBJ)
+$(TB2_BIN): $(RTL_F) $(RTL_SRC) $(TB2_SRC) $(TB_INC) $(DPI_OBJ) $(SIM_OPT_MK)
 	@mkdir -p $(TB2_DIR)
 	@rm -f $@
 	verilator $(subst --top-module $(TB_TOP),--top-module $(TB2_TOP),$(VERILATOR_TB_FLAGS)) \
