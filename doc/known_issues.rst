@@ -225,11 +225,13 @@ Weaknesses
 - No test makes two 9-cycle slots in a row. A slot is 9 cycles long when a phase
   step moves a strobe across a clock edge, which a step of 1/64 symbol does once
   in six or seven steps, and at most one step is issued per slot.
-- A CI run takes 30.3 minutes on eight cores of an otherwise idle machine
-  (``.ci/run`` on a clean clone of this tree), just over the half hour aimed at.
-  The proofs run alone first (2.6 minutes), then the suite (25.9), coverage (26.0)
-  and the unit tests with the mutants (27.1) run side by side. Each run writes its
-  stage times to ``build/ci/times.txt``.
+- A CI run took 36.3 minutes on eight cores (``.ci/run`` on a clean clone of this
+  tree), over the half hour aimed at. Another job's synthesis and equivalence
+  runs shared the machine for its first 30 minutes, so this is not an idle
+  figure. The proofs ran alone first (89 s), then the suite (24.7 minutes),
+  coverage (28.5) and the unit tests with the mutants (33.9) side by side, so the
+  mutant stage is now the longest. Each run writes its stage times to
+  ``build/ci/times.txt``.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish.
@@ -252,7 +254,8 @@ Weaknesses
   cycle would return the old gain. The tail's unit testbench accepts either value
   there.
 - The DFE and timing unit testbenches repeat the same checking and random number
-  helpers, which could be shared.
+  helpers, which could be shared, and the echo tail's testbench repeats the slot
+  length draw and parts of the slot driver of the EC unit testbench.
 - The accumulator proof of the lanes climbs the reduction tree through statements
   about each of its adders, which were written from the RTL and name its internal
   signals. The accumulator property itself compares with sums computed from the

@@ -102,7 +102,9 @@ gls` pass on this tree's RTL.
 | two blocks, short -100 ppm | as above | slave DATA after 6,033, SNR 36.6 dB (master 35.0 dB), over the first 2,000 DATA symbols 26.1 dB (master 26.2 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
 | two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 9,732 and 8,109, SNR 30.5 and 30.2 dB (master 33.6 and 33.8 dB, DATA 59,915 and 61,252 symbols after its own probe), over the first 2,000 DATA symbols 24.5 and 24.1 dB (master 25.1 and 25.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable, SNR 22 dB at both ends over the first 2,000 DATA symbols and over the run | 40 of 40 points at 0 ppm and 16 of 16 on c1000 at +100 and -100 ppm; lowest figure over the first 2,000 DATA symbols 24.2 dB at the master and 26.5 dB at the slave; no gate ran out | `make test` (lines `sweep2_0` to `sweep2_7`) |
-| RTL line and branch coverage over both testbenches (every single-instance line, the start orders and `link2` on c1000 at +100 ppm) | at least 90% each | 98.2% of lines (1,084 of 1,104), 94.5% of branches (635 of 672), every plan cover point hit | `make coverage` |
+| RTL line and branch coverage over both testbenches (every single-instance line, the start orders, `link2` on c1000 at +100 ppm and `gate_bound_max`) | at least 90% each | 98.4% of lines (1,097 of 1,115), 94.4% of branches (640 of 678), every one of the 64 plan cover points hit | `make coverage` |
+| planted test bugs | every one killed, proved equivalent or waived with a reason (at most two) | 30 of 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| test suite | every line passes | 132 of 132 | `make test` |
 | formal proofs | every one passes | 17 of 17 tasks, and the bound properties hold in the simulated run | `make formal` |
 | layout of the whole design (37,572 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 48,284 cells, 803,650 um2, 61.6% of a 1,390,140 um2 die | `make pnr` |
 | setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.24 ns slow, +4.35 ns fast | `make pnr` |
