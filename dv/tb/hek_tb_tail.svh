@@ -3,11 +3,16 @@
 // the slot whose end loads k_p, counted from probe start without the latency
 localparam int TailGainSlot = 32867;
 
+// HEK_TAIL with its three fields
+function automatic logic [31:0] tail_value(bit enable, int pole, int step);
+  return (32'(step) << TailStepShift) | (32'(enable) << TailEnBit) |
+      (32'(pole) << TailPoleShift);
+endfunction
+
 // POLE and TAIL_EN apply from the next QUIET entry, TAIL_STEP from the next update
 task automatic tail_write(bit enable, int pole, int step);
   if (no_tail_block) return;
-  apb_write(addr_tail, (32'(step) << TailStepShift) | (32'(enable) << TailEnBit) |
-                           (32'(pole) << TailPoleShift));
+  apb_write(addr_tail, tail_value(enable, pole, step));
 endtask
 
 // k_0 and k_1 as read, in Q7.8; the scoreboard checks the read against the model
@@ -186,7 +191,7 @@ task automatic test_tail_freeze();
   logic [31:0] written;
   corner_begin(StartupCycles + 600_000, 1'b0);
   pole = rng_range(0, 15);
-  written = (32'(TailFreezeStep) << TailStepShift) | (32'h1 << TailEnBit) | 32'(pole);
+  written = tail_value(1'b1, pole, TailFreezeStep);
   apb_write(addr_tail, written);
   apb_read(addr_tail, value);
   tb_check(value == written, $sformatf("HEK_TAIL reads 0x%08x after 0x%08x", value, written));
@@ -362,11 +367,11 @@ task automatic test_tail_step();
   far_follows_link = 1'b0;
   apb_write(addr_converge, 32'h0040_0AFF);
   // TAIL_STEP 16 alone sets bit 16 and reads back as written
-  written = (32'(16) << TailStepShift) | (32'h1 << TailEnBit) | 32'(SpecTailPoleReset);
+  written = tail_value(1'b1, SpecTailPoleReset, 16);
   apb_write(addr_tail, written);
   apb_read(addr_tail, value);
   tb_check(value == written, $sformatf("HEK_TAIL reads 0x%08x after 0x%08x", value, written));
-  written = (32'(TailStepOrder[0]) << TailStepShift) | (32'h1 << TailEnBit) | 32'(SpecTailPoleReset);
+  written = tail_value(1'b1, SpecTailPoleReset, TailStepOrder[0]);
   apb_write(addr_tail, written);
   apb_read(addr_tail, value);
   tb_check(value == written, $sformatf("HEK_TAIL reads 0x%08x after 0x%08x", value, written));
@@ -402,8 +407,7 @@ task automatic test_tail_step();
 
   for (segment = 0; segment < 4; segment++) begin
     if (segment > 0) begin
-      written = (32'(TailStepOrder[segment]) << TailStepShift) | (32'h1 << TailEnBit) |
-          32'(SpecTailPoleReset);
+      written = tail_value(1'b1, SpecTailPoleReset, TailStepOrder[segment]);
       apb_in_cycle_seven(1'b1, addr_tail, written, value, slot);
       last_slot_of[segment-1] = slot;
       apb_read(addr_tail, value);
