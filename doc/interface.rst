@@ -870,7 +870,8 @@ Equalizer and slicer
 --------------------
 
 The equalizer runs on the pairs of CONVERGE and DATA. At the first CONVERGE slot
-m_c the FFE taps become a unit main tap (f[``FFE_MAIN``] = 2^18, all others 0), the
+m_c the FFE taps become a unit main tap (f[``FFE_MAIN``] = 2^18, all others 0, except
+the fixed precursor tap of slave mode below), the
 DFE taps and the decision history become 0, the FFE sample history becomes 0, the
 MSE becomes 2^20 - 1 and the activity window and good-symbol counters restart. Symbols are
 numbered like pairs, and r[n][p], d[n] and err[n] are taken as 0 for n < m_c.
@@ -900,6 +901,18 @@ update driven by err[k] (unless ``FFE_FREEZE``) is
 
 The step is truncated towards zero, because a floor would bias every tap whose
 input is often negative while the error sign correlates with it.
+
+In slave mode (``ROLE`` = 1 at m_c) the precursor taps f[i] with i < M, M the
+``FFE_MAIN`` read at m_c, take no update, and f[M - 2] starts at -3 * 2^13 (-3/32)
+instead of 0 when M >= 2. The timing loop then has something to hold on to: the
+Mueller-Mueller detector below locks the sampling phase where the first precursor at
+the slicer is zero, and an FFE that could adapt its precursor taps would zero it at
+any phase, so the phase would wander with the taps (see Timing recovery). The fixed
+tap of -3/32 puts that lock point on the rising edge of the pulse, where the first
+precursor of the line is about 3/32 of the main cursor. For example, with
+``FFE_MAIN`` = 3 the slave's taps f[0], f[1] and f[2] never move, f[1] = -24,576
+multiplies r[m][0], one symbol after the main tap's r[m - 1][0], and f[3] to f[15]
+adapt. In master mode every tap adapts.
 
 DFE, slicer and MSE
 ~~~~~~~~~~~~~~~~~~~
@@ -967,13 +980,18 @@ Timing recovery
 ---------------
 
 In slave mode (``ROLE`` = 1) a second-order loop moves the sampling phase so that
-the far end's symbols are sampled at the same point of the pulse. Its detector is a
-Gardner detector on the equalizer input, which needs no decisions and so also works
-while the equalizer is still far from converged. The loop runs once per symbol m of
-a CONVERGE or DATA pair while ``ROLE`` is 1 and ``TIMING_FREEZE`` is 0. With
-a = r[m-1][0], b = r[m-1][1] and c = r[m][0] (r taken as 0 before m_c):
+the far end's symbols are sampled at the same point of the pulse. Its detector is
+the Mueller-Mueller timing function on the slicer input and the decisions:
 
-    u = (b * (a - c)) >>> 4
+    u = d[m - 1] * q[m] - d[m] * q[m - 1]
+
+with q and d taken as 0 for symbols before m_c. u is 22-bit signed and is 0 while
+the decisions are 0. Its mean is the first postcursor left at the slicer minus the
+first precursor. The DFE removes the postcursor, so the loop locks where the first
+precursor is zero, which the fixed precursor taps of the slave's FFE place on the
+rising edge of the pulse (see FFE). The loop runs once per symbol m of a CONVERGE or
+DATA pair with m - m_c >= 256 while ``ROLE`` is 1 and ``TIMING_FREEZE`` is 0:
+
     integ = sat22(integ + u)
     pacc = sat32(pacc + (u <<< (KI_SHIFT - KP_SHIFT)) + integ)
 
@@ -981,16 +999,24 @@ where a ``KP_SHIFT`` above ``KI_SHIFT`` counts as equal to it. The gains and
 ``TIMING_FREEZE`` for symbol m are those in force at the phase-1 strobe of pair m. When
 pacc >= 2^(14 + KI_SHIFT), 2^(14 + KI_SHIFT) is subtracted and a step later
 (``pi_dir_o`` = 0) falls due. When pacc <= -2^(14 + KI_SHIFT), it is added and a
-step earlier falls due. A loop step due from symbol m is issued in slot cycle 2 of
-slot m + 2. integ and pacc are cleared at the first CONVERGE slot, and the loop
-holds them while it does not run. With the default ``KI_SHIFT`` of 13 the
-integrator covers about 240 ppm.
+step earlier falls due. The decision d[m] is made in slot m + 2, so a loop step due
+from symbol m is issued in slot cycle 2 of slot m + 3, whichever cycle of slot m + 2
+it fell due in. integ and pacc are cleared at the first CONVERGE slot, and the loop
+holds them while it does not run. With the default ``KI_SHIFT`` of 13 the integrator
+covers about 240 ppm.
+
+A decision-directed loop needs an equalizer that is already close, while the
+equalizer needs a phase that holds still, so the slave acquires at 100 ppm more
+slowly than a detector without decisions would. The start of the loop at
+m - m_c = 256 and the tap of -3/32 were chosen in the double-precision twin
+(``make twin-timing`` runs the default settings). Over 48 runs (the 1,000 m cable on
+six channel seeds and the other slave cables on two, at +100, +50, 0 and -100 ppm)
+every run reached DATA with no symbol error, the slowest 47,000 symbols after m_c at
++100 ppm, against 7,000 to 20,000 in most runs. A loop start at 128 or 384 symbols
+left one or two of the same runs without DATA before the CONVERGE timeout.
 
 In slave mode the FFE and DFE skip every update driven by err[k] with
-k - m_c < 1,024 (8,192 in master mode, above). This lets the loop settle before the
-equalizer adapts. Without this hold,
-the FFE can rebuild a delayed pulse faster than the loop moves, and the loop loses
-its reference. In slave mode the gear ages count from m_c.
+k - m_c < 1,024 (8,192 in master mode, above), and the gear ages count from m_c.
 
 A write of ``HEK_STEP`` requests one manual step in either mode, which is issued in
 slot cycle 2 of the first slot that starts at least two cycles after the write
