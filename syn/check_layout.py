@@ -136,6 +136,29 @@ def main():
     if not ports["input"] or not ports["output"]:
         fail(f"no port budgets in {signoff_path}")
 
+    # Paths from an input to an output through logic alone
+    port_paths = {}
+    reach = []
+    for line in section(signoff, "port paths", signoff_path):
+        match = re.fullmatch(r"(\w+) (setup|hold) (?:none|(-?[0-9.]+) from (\S+) to (\S+))", line)
+        if match:
+            corner, check, value, start, end = match.groups()
+            port_paths[corner, check] = (value, start, end)
+            continue
+        match = re.fullmatch(r"from (\S+) to (\S+(?: \S+)*)", line)
+        if not match:
+            fail(f"unparsed line in {signoff_path}: {line}")
+        reach.append(f"{match.group(1)} to {', '.join(match.group(2).split())}")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in port_paths:
+                fail(f"no input to output {check} slack for corner {corner} in {signoff_path}")
+            value = port_paths[corner, check][0]
+            if value is None:
+                problems.append(f"no input to output path timed for {check} at the {corner} corner")
+            elif float(value) < 0:
+                problems.append(f"negative input to output {check} slack at the {corner} corner")
+
     # Hold buffers left in the final layout, and the register groups they delay
     hold_lines = section(signoff, "hold buffers", signoff_path)
     if not hold_lines:
@@ -184,7 +207,16 @@ def main():
         f"output required, early check: {span([p[0] for p in ports['output']])}",
         f"output required, late check: {span([p[1] for p in ports['output']])}",
         f"inputs that nothing reads: {', '.join(unread) or 'none'}",
+        "",
+        "worst paths from an input to an output (ns):",
     ]
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            value, start, end = port_paths[corner, check]
+            path = f"{float(value):>8.3f}  {start} to {end}" if value is not None else "    none"
+            lines.append(f"  {f'{check}, {corner}':<14}{path}")
+    lines += ["", "inputs that reach an output through logic alone:"]
+    lines += [f"  {path}" for path in reach] or ["  none"]
     lines += ["", "hold buffers by the register they delay (largest groups):"]
     lines += [f"  {group:<32}{count:>8}" for group, count in hold_groups[:12]]
     rest = sum(count for _, count in hold_groups[12:])

@@ -72,6 +72,60 @@ foreach port [all_outputs] {
   signoff_puts "output $name min [port_time -to $port min required] max [port_time -to $port max required]"
 }
 
+# Input to output paths through logic alone
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact [get_full_name $clock_ports] [get_full_name $port]] < 0} {
+    lappend data_inputs $port
+  }
+}
+
+proc port_path_worst {corner delay inputs} {
+  set worst none
+  foreach path [find_timing_paths -from $inputs -to [all_outputs] -corner $corner \
+                  -path_delay $delay -group_path_count 1] {
+    set slack [get_property $path slack]
+    if {$worst eq "none" || $slack < [lindex $worst 0]} {
+      set worst [list $slack [get_full_name [get_property $path startpoint]] \
+                   [get_full_name [get_property $path endpoint]]]
+    }
+  }
+  if {$worst eq "none"} {
+    return none
+  }
+  lassign $worst slack from to
+  return "[format %.3f $slack] from $from to $to"
+}
+
+proc bus_name {name} {
+  regsub {\[[0-9]+\]$} $name {} name
+  return $name
+}
+
+signoff_puts "== port paths"
+foreach corner [sta::corners] {
+  set name [$corner name]
+  foreach {check delay} {setup max hold min} {
+    signoff_puts "$name $check [port_path_worst $name $delay $data_inputs]"
+  }
+}
+
+# Outputs that each input bus reaches
+set reached [dict create]
+foreach port $data_inputs {
+  set input [bus_name [get_full_name $port]]
+  foreach path [find_timing_paths -from $port -to [all_outputs] -path_delay max \
+                  -group_path_count 10000 -endpoint_path_count 1] {
+    set output [bus_name [get_full_name [get_property $path endpoint]]]
+    if {![dict exists $reached $input] || [lsearch -exact [dict get $reached $input] $output] < 0} {
+      dict lappend reached $input $output
+    }
+  }
+}
+foreach input [dict keys $reached] {
+  signoff_puts "from $input to [join [dict get $reached $input] { }]"
+}
+
 # Signal nets with more than one pin and no wire
 signoff_puts "== wiring"
 set signal_nets 0
