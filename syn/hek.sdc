@@ -4,10 +4,10 @@ set clock_port clk_i
 set clock_period 13.333
 
 # Port budgets in ns. The APB master, the PCS and the converters sit beside the
-# block on the same die, so a third of the cycle is left to each side.
-set input_max 4.0
+# block on the same die, and each side gets a third of the cycle.
+set input_max [expr {$clock_period / 3.0}]
 set input_min 0.4
-set output_max 4.0
+set output_max [expr {$clock_period / 3.0}]
 set output_min -0.4
 
 create_clock -name clk -period $clock_period [get_ports $clock_port]
