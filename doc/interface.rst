@@ -115,6 +115,52 @@ no APB transfer is accepted, no TX request is raised and no decision is valid.
 The PCS code 2'b10 is not a PAM3 symbol. It is sent as 0 and sets the
 ``TX_CODE`` interrupt status bit.
 
+Port timing
+~~~~~~~~~~~
+
+The APB master, the PCS and the converters sit beside the block on the same die,
+and each side of a port gets a third of the 13.333 ns cycle. Every port but
+``clk_i`` is timed against the rising edge of ``clk_i`` with the budgets below,
+``rst_ni`` included, and the block is signed off with them at the slow and the
+fast corner (``make pnr``).
+
+.. list-table:: Port budgets
+   :header-rows: 1
+
+   * - delay outside the block
+     - max
+     - min
+   * - input, after the edge
+     - 4.444 ns
+     - 0.4 ns
+   * - output, before the next edge
+     - 4.444 ns
+     - -0.4 ns
+
+An input is therefore settled 4.444 ns after the edge and keeps its old value for
+0.4 ns, and an output must be settled 4.444 ns before the next edge and keeps its
+old value for 0.4 ns after it.
+
+The APB response is the only output that depends on inputs of the same cycle.
+``pready_o``, ``pslverr_o`` and ``prdata_o`` are decoded from the APB inputs
+through the address decode and read mux of the register file, so these paths
+carry both budgets and have the remaining third of the cycle inside the block.
+
+.. list-table:: Outputs that depend on inputs of the same cycle
+   :header-rows: 1
+
+   * - output
+     - inputs
+   * - ``pready_o``
+     - ``psel_i``, ``penable_i``, ``rst_ni``
+   * - ``pslverr_o``
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[7:2]``, ``rst_ni``
+   * - ``prdata_o``
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[7:2]``
+
+``rst_ni`` reaches ``pready_o`` and ``pslverr_o`` only through the mask that keeps
+them low during reset.
+
 Symbol slots
 ------------
 
