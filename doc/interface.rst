@@ -648,7 +648,7 @@ keeps the sum of these below 3 * 2^-16 / (1 - r) LSB. At the reset pole that is
 0.002 LSB, half the step of t_p >>> 8, so t_p keeps its 16 fraction bits. The
 block's own u rounds its decay as well, by up to 2^-16 of a symbol in a pair,
 and k_p carries that into the product. Measured against k_p times the block's
-u, the bound is therefore (3 + |k_p|) * 2^-16 / (1 - r) LSB with k_p in LSB,
+u, the bound is therefore (3 + abs(k_p)) * 2^-16 / (1 - r) LSB with k_p in LSB,
 for example 0.018 LSB at the reset pole with k_p at 24 LSB, which a coarse
 ``TAIL_STEP`` can reach. A check of t_p against k_p * u in the block's own
 arithmetic must allow this wider bound.
@@ -948,7 +948,7 @@ update driven by err[k] (unless ``FFE_FREEZE``) is
 The step is truncated towards zero, because a floor would bias every tap whose
 input is often negative while the error sign correlates with it.
 
-In slave mode (``ROLE`` = 1 at m_c) the precursor taps f[i] with i < M, M the
+In slave mode (the attempt's ``ROLE`` is 1) the precursor taps f[i] with i < M, M the
 ``FFE_MAIN`` read at m_c, take no update, and f[M - 2] starts at -3 * 2^13 (-3/32)
 instead of 0 when M >= 2. The timing loop then has something to hold on to: the
 Mueller-Mueller detector below locks the sampling phase where the first precursor at
@@ -1025,41 +1025,56 @@ tap stays at M.
 Timing recovery
 ---------------
 
-In slave mode (``ROLE`` = 1) a second-order loop moves the sampling phase so that
-the far end's symbols are sampled at the same point of the pulse. Its detector is
-the Mueller-Mueller timing function on the slicer input and the decisions:
+In slave mode (the attempt's ``ROLE`` is 1) a second-order loop moves the sampling
+phase so that the far end's
+symbols are sampled at the same point of the pulse. Its detector is the
+Mueller-Mueller timing function on the slicer input and the decisions:
 
     u = d[m - 1] * q[m] - d[m] * q[m - 1]
 
 with q and d taken as 0 for symbols before m_c. u is 22-bit signed and is 0 while
-the decisions are 0. Its mean is the first postcursor left at the slicer minus the
-first precursor. The DFE removes the postcursor, so the loop locks where the first
-precursor is zero, which the fixed precursor taps of the slave's FFE place on the
-rising edge of the pulse (see FFE). The loop runs once per symbol m of a CONVERGE or
-DATA pair with m - m_c >= 256 while ``ROLE`` is 1 and ``TIMING_FREEZE`` is 0:
+the decisions are 0. Its mean is 2/3 of the first postcursor left at the slicer
+less 2/3 of the first precursor, in q units. Once the DFE has learned b[1] the postcursor
+is gone, so the loop locks where the first precursor is zero, and the fixed
+precursor taps of the slave's FFE place that point on the rising edge of the pulse
+(see FFE). The loop runs once per symbol m of a CONVERGE or DATA pair with
+m - m_c >= 256 in slave mode while ``TIMING_FREEZE`` is 0:
 
     integ = sat22(integ + u)
-    pacc = sat32(pacc + (u <<< (KI_SHIFT - KP_SHIFT)) + integ)
+    pacc = sat32(pacc + (u <<< g) + integ)
 
-where a ``KP_SHIFT`` above ``KI_SHIFT`` counts as equal to it. The gains and
-``TIMING_FREEZE`` for symbol m are those in force at the phase-1 strobe of pair m. When
-pacc >= 2^(14 + KI_SHIFT), 2^(14 + KI_SHIFT) is subtracted and a step later
+The gain g is ``KI_SHIFT`` while the loop acquires and ``KI_SHIFT`` - ``KP_SHIFT``
+(0 when ``KP_SHIFT`` is above ``KI_SHIFT``) once it tracks. The loop acquires from
+m_c until the mse after symbol m has been below ``GATE_THR`` for the 1,024
+consecutive symbols m - 1,023 to m, and tracks from symbol m + 1 to the end of the
+attempt. The symbols are counted from m_c in slave mode whatever ``TIMING_FREEZE``
+is, and each symbol is judged against ``GATE_THR`` as for the MSE gate (see
+CONVERGE and DATA). The gains and ``TIMING_FREEZE`` for symbol m are those in force
+at the phase-1 strobe of pair m.
+
+When pacc >= 2^(14 + KI_SHIFT), 2^(14 + KI_SHIFT) is subtracted and a step later
 (``pi_dir_o`` = 0) falls due. When pacc <= -2^(14 + KI_SHIFT), it is added and a
-step earlier falls due. The decision d[m] is made in slot m + 2, so a loop step due
-from symbol m is issued in slot cycle 2 of slot m + 3, whichever cycle of slot m + 2
-it fell due in. integ and pacc are cleared at the first CONVERGE slot, and the loop
-holds them while it does not run. With the default ``KI_SHIFT`` of 13 the integrator
-covers about 240 ppm.
+step earlier falls due. A loop step due from symbol m is issued in slot cycle 2 of
+the first slot that starts at least 18 cycles after the phase-1 strobe of pair m.
+With slots of 9 to 11 cycles that is slot m + 3, because d[m] is made in slot m + 2.
+The step is issued in that slot whatever the phase is then. When the strobes stop
+before that slot, it is issued in the first slot after they resume. integ and pacc
+are cleared at the first CONVERGE slot, and the loop holds them while it does not
+run. With the default ``KI_SHIFT`` of 13 the integrator covers about 240 ppm.
 
 A decision-directed loop needs an equalizer that is already close, while the
-equalizer needs a phase that holds still, so the slave acquires at 100 ppm more
-slowly than a detector without decisions would. The start of the loop at
-m - m_c = 256 and the tap of -3/32 were chosen in the double-precision twin
-(``make twin-timing`` runs the default settings). Over 48 runs (the 1,000 m cable on
-six channel seeds and the other slave cables on two, at +100, +50, 0 and -100 ppm)
-every run reached DATA with no symbol error, the slowest 47,000 symbols after m_c at
-+100 ppm, against 7,000 to 20,000 in most runs. A loop start at 128 or 384 symbols
-left one or two of the same runs without DATA before the CONVERGE timeout.
+equalizer needs a phase that holds still. While the loop acquires, its proportional
+term is 2^``KP_SHIFT`` times stronger, so the phase follows the drift closely enough
+for the equalizer to converge. Once the mse shows an open eye, the loop settles to
+its tracking gain, whose phase jitter is lower. The start of the loop at
+m - m_c = 256, the switch after 1,024 symbols below ``GATE_THR`` and the tap of
+-3/32 were chosen in the double-precision twin. Over 128 runs (the 1,000 m cable on
+five channel seeds at eight far-end phases, and the short, tail and 300 m cables on
+two seeds at four phases, all at +100 and -100 ppm) every run reached DATA with no
+symbol error and at least 24.7 dB over its first 2,000 DATA symbols, half of them
+within 5,300 symbols of m_c and the slowest after 44,006 (``make twin-timing`` runs
+part of this grid). Without the acquisition gain, 6 of the 12 runs of the 1,000 m
+cable at -100 ppm in a 32-run part of the grid never reached DATA.
 
 In slave mode the FFE and DFE skip every update driven by err[k] with
 k - m_c < 1,024 (8,192 in master mode, above), and the gear ages count from m_c.
@@ -1069,8 +1084,7 @@ slot cycle 2 of the first slot that starts at least two cycles after the write
 completes. A manual request written while one is pending replaces it, unless the
 write completes in the cycle the pending step is issued, in which case the new
 request waits for the next slot. When a manual step is issued in a slot in which a
-loop step is due, the loop's step is lost. A loop step already due is issued even
-if a new CONVERGE begins before its slot. At most one step
+loop step is due, the loop's step is lost. At most one step
 is issued per slot, and ``pi_dir_o`` holds its value until the next step.
 
 Phase machine
@@ -1212,9 +1226,9 @@ sides, the settings of the two ends must satisfy these relations. d is the one-w
 cable delay in symbols (at most 40 for 1,000 m). L, ``SETTLE_EXP``, ``SLAVE_QUIET``
 and ``QUIET_TIMEOUT`` are the slave's settings in the first four rows, ``WIDTH``,
 ``UNIT``, ``QUIET_BLOCKS``, ``PEER_BLOCKS`` and ``PEER_TIMEOUT`` the master's, and in
-the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to eighth rows
-``KP_SHIFT``, ``KI_SHIFT`` and ``QUIET_TIMEOUT`` are the slave's and ``CONV_TIMEOUT``
-the master's, and the ninth row holds the slave's settings alone.
+the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
+``KP_SHIFT``, ``KI_SHIFT``, ``FFE_MAIN`` and ``QUIET_TIMEOUT`` are the slave's and
+``CONV_TIMEOUT`` the master's, and the tenth row holds the slave's settings alone.
 
 .. list-table::
    :header-rows: 1
@@ -1240,13 +1254,18 @@ the master's, and the ninth row holds the slave's settings alone.
      - an armed slave's timer, restarted when its run began, outlasts the master's
        probe and the slave's own quiet window
      - 65,536 > 37,117
-   * - ``KP_SHIFT`` <= 3 and ``KI_SHIFT`` >= 11
-     - the slave's phase moves by about 0.05 symbol at most after the master's phase
-       window opens, 7,936 - 2d symbols after the master's first CONVERGE symbol
-       reaches it, measured on the 1,000 m cable in the double-precision twin for
-       ``KI_SHIFT`` 11 to 15 (with ``KP_SHIFT`` 4 it moved by up to 0.2 symbol, and
-       did not always settle at ``KI_SHIFT`` 11 or 12)
-     - 3 <= 3, 13 >= 11
+   * - ``KP_SHIFT`` = 3 and ``KI_SHIFT`` = 13
+     - the slave acquires within the CONVERGE timeout, and its phase moves by at most
+       0.11 symbol in the 8,192 symbols after the master's phase window, which opens
+       7,936 - 2d symbols after the master's first CONVERGE symbol reaches it. Both
+       were measured in the double-precision twin on the 1,000 m cable at +100 and
+       -100 ppm (80 runs) for these gains only
+     - 3 = 3, 13 = 13
+   * - ``FFE_MAIN`` >= 2 in slave mode
+     - the slave's FFE has its fixed tap f[``FFE_MAIN`` - 2], without which the loop
+       has no lock point on the rising edge (in the twin no run with ``FFE_MAIN`` 0 or 1
+       on the 1,000 m cable reached DATA)
+     - 3 >= 2
    * - 2^(1 - ``KI_SHIFT``) * 10^6 >= 100
      - the slave's integrator covers the 100 ppm offset (in ppm)
      - 244 >= 100
@@ -1257,7 +1276,10 @@ the master's, and the ninth row holds the slave's settings alone.
    * - L + 2^``SETTLE_EXP`` + 2^``HOLD_EXP`` + 256 * ``GATE_WINDOWS`` + 2,079 <= 60,000
      - a slave whose symbols are good from the end of its equalizer hold enters DATA
        within 60,000 symbols of its probe end (slot 32,863) even when its MSE gate
-       runs out
+       runs out. The symbols are good only once the timing loop has acquired, which
+       took up to 44,006 symbols after m_c in the twin (see Timing recovery), and the
+       gate then passes at its next window end, because the loop tracks only after
+       1,024 symbols below ``GATE_THR``
      - 36,896 <= 60,000
 
 These orders then converge:
