@@ -1013,9 +1013,9 @@ at 100 ppm a window that closed a 1,024-symbol hold picked the weaker phase, aft
 which the master's equalizer never converged (slicer SNR near 9 dB). The window
 therefore closes a hold of 8,192 symbols. The slave has heard the master for
 7,936 - 2d symbols when the window opens (d the one-way delay, 7,856 on 1,000 m),
-and with the default loop gains its phase error decays with a time constant of
-about 2,100 symbols, so a few hundredths of a symbol of motion remain by then. It is 256 pairs because 64 pairs picked the wrong phase on some
-seeds of the 1,000 m cable in the double-precision twin. The master's FFE and DFE
+and with the default loop gains its phase moved by at most 0.11 symbol in the
+8,192 symbols after the window in the double-precision twin (see Timing recovery).
+It is 256 pairs because 64 pairs picked the wrong phase on some seeds of the 1,000 m cable in the double-precision twin. The master's FFE and DFE
 gears count from m_c + 7,168 (see Gears), so that the master adapts with the same
 schedule after its hold as a slave does.
 
