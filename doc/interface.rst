@@ -156,23 +156,26 @@ apart, so after an extra or missing strobe the pairing stays shifted by one samp
 The correlation then simply loads every tap one position over.
 
 Strobe checks run in every phase except IDLE and FAIL. The first strobe seen after
-entering a checked phase from IDLE or FAIL arms the gap check, and the first
-phase-1 strobe arms the pair check. A gap outside 4 to 6 or a pair outside 9 to 11
-sets ``STROBE_ERR`` and is a spacing violation (see the phase machine). If no
+entering a checked phase from IDLE or FAIL arms the gap check, and the first phase-1
+strobe arms the pair check. A gap outside 4 to 6 or a pair outside 9 to 11 sets
+``STROBE_ERR`` and is a spacing violation (see the phase machine). A gap longer than
+6 cycles or a pair longer than 11 is flagged at the strobe that ends it. If no
 strobe arrives in 32 consecutive cycles of a checked phase, the phase becomes FAIL
 with cause ``STROBE_LOSS`` in the next cycle.
 
 Phase of a pair
 ~~~~~~~~~~~~~~~
 
-The phase machine changes phase only at slot cycle 0, except for strobe loss and
-for START or STOP while no slot starts (below). Every pair belongs to the phase of
-its slot, and all per-pair processing follows that phase, even the parts that
-finish in a later slot. A result that completes with pair *n* can change the phase
-at the start of slot *n* + 2 at the earliest (energy blocks), and a result of
-symbol *m* of the equalizer at the start of slot *m* + 3 (slicer, MSE, activity).
-These latencies are exact, so the reference model reproduces every phase change
-to the slot.
+The phase machine changes phase only at slot cycle 0, except for strobe loss and for
+START or STOP while no slot starts (below). Every pair belongs to the phase of its
+slot, and all per-pair processing follows that phase, even the parts that finish in
+a later slot. When the phase changes between slots, each sample follows the phase in
+force when it arrives, for the DC loop and the energy blocks, and the equalizer
+takes the pair only if its phase-1 sample came in CONVERGE or DATA. A result that
+completes with pair *n* can change the phase at the start of slot *n* + 2 at the
+earliest (energy blocks), and a result of symbol *m* of the equalizer at the start
+of slot *m* + 3 (slicer, MSE, activity). These latencies are exact, so the reference
+model reproduces every phase change to the slot.
 
 Transmit path
 -------------
@@ -194,9 +197,11 @@ from ``HEK_PN_SEED``. In every PROBE, CORRELATE and LOAD slot the feedback bit i
 f = (s[14] xor s[13]) or (s == 0), the symbol is +1 for f = 1 and -1 for f = 0, and
 s becomes {s[13:0], f}. The all-zero state therefore cannot persist. Slots are
 counted from the first PROBE slot, which is slot 0 of the attempt and sends x[0].
-PROBE lasts 96 slots (the lead-in x[0] to x[95]), CORRELATE the 32,767 slots of
-one period (x[96] to x[32862]), and the PN sequence continues through LOAD. Since
-the sequence repeats every 32,767 symbols, x[m] = x[m + 32767] for m in 0 to 95.
+The probe is the lead-in and the one period, x[0] to x[32862]: PROBE lasts 96 slots
+(the lead-in x[0] to x[95]) and CORRELATE the 32,767 slots of the period (x[96] to
+x[32862]). Since the sequence repeats every 32,767 symbols, x[m] = x[m + 32767] for
+m in 0 to 95. The sequence goes on in LOAD only so that the residual check measures
+the cancelled echo.
 
 Every PCS symbol taken is sent exactly once, in the slot that took it. No symbol
 is taken outside CONVERGE and DATA.
@@ -296,10 +301,12 @@ Word order and the head index
 
 All lanes rotate together, so in every cycle each lane presents the word with the
 same index w at its head, which is tap 8l + w. At slot cycle 0 the head index is h
-(three bits). It is reset to 0 at the first PROBE slot. Every pass rotates eight
-times and leaves h unchanged. Update cycle u (0 or 1) of a slot presents word
-(h + u) mod 8 and then advances, so a slot with k update cycles leaves h + k. Slots
-without LMS have no update cycles.
+(three bits). It is reset to 0 at the first PROBE slot, which renames the words, so
+an EC readback from that slot until the first correlation pass returns an
+unspecified word of the tap's lane. Every pass rotates eight times and leaves h
+unchanged. Update cycle u (0 or 1) of a slot presents word (h + u) mod 8 and then
+advances, so a slot with k update cycles leaves h + k. Slots without LMS have no
+update cycles.
 
 Correlation and load
 ~~~~~~~~~~~~~~~~~~~~
@@ -992,14 +999,14 @@ equalizer adapts. Without this hold,
 the FFE can rebuild a delayed pulse faster than the loop moves, and the loop loses
 its reference. In slave mode the gear ages count from m_c.
 
-A write of ``HEK_STEP`` requests one manual step in either mode, which is issued in
-slot cycle 2 of the first slot that starts at least two cycles after the write
-completes. A manual request written while one is pending replaces it, unless the
-write completes in the cycle the pending step is issued, in which case the new
-request waits for the next slot. When a manual step is issued in a slot in which a
-loop step is due, the loop's step is lost. A loop step already due is issued even
-if a new CONVERGE begins before its slot. At most one step
-is issued per slot, and ``pi_dir_o`` holds its value until the next step.
+A write of ``HEK_STEP`` with REQUEST set requests one manual step in either mode,
+which is issued in slot cycle 2 of the first slot that starts at least two cycles
+after the write completes (see Collisions on one register for a second request). A
+write with REQUEST clear does nothing and leaves a pending request as it is. When a
+manual step is issued in a slot in which a loop step is due, the loop's step is
+lost. A loop step already due is issued even if a new CONVERGE begins before its
+slot. At most one step is issued per slot, and ``pi_dir_o`` holds its value until
+the next step.
 
 Phase machine
 -------------
@@ -1246,14 +1253,18 @@ CONVERGE and DATA
 ~~~~~~~~~~~~~~~~~
 
 For each symbol m of a CONVERGE pair, the symbol is good when mse (after m) is below
-``DATA_THR``, the latest completed activity window was active, and m is past the
-equalizer hold (m - m_c >= 1,024 in slave mode, 8,192 in master mode). DATA can
-therefore begin no earlier than slot m_c + 8,192 + 2^``HOLD_EXP`` + 2 in master
-mode. Without the last condition a master whose unit main tap already gives a low
-mse would pass decisions from an equalizer that does not adapt yet, and its reload
-would fall inside DATA. A good-symbol counter
-counts consecutive good symbols and restarts at 0 on a bad one. At the first
-CONVERGE slot it restarts at 0.
+``DATA_THR``, the latest activity window completed by m was active (a window that
+ends with m counts for m), and m is past the equalizer hold (m - m_c >= 1,024 in
+slave mode, 8,192 in master mode). DATA can therefore begin no earlier than slot
+m_c + 8,192 + 2^``HOLD_EXP`` + 2 in master mode. Without the last condition a master
+whose unit main tap already gives a low mse would pass decisions from an equalizer
+that does not adapt yet, and its reload would fall inside DATA. A good-symbol
+counter counts consecutive good symbols and restarts at 0 on a bad one. At the first
+CONVERGE slot it restarts at 0. A symbol m is judged against ``DATA_THR``,
+``GATE_THR``, ``GATE_WINDOWS``, ``LOSS_THR`` and ``ACT_MIN`` in slot m + 2, where
+its decision is made, at a cycle that is not specified. A write that completes in
+that slot may apply to symbol m or only from symbol m + 1 on, so firmware that needs
+a given symbol judged by a new value writes it before slot m + 2 starts.
 
 A good-symbol count alone lets a master enter DATA at about 20 dB of slicer SNR,
 so DATA entry also waits on the MSE gate. The symbol m0 at which the counter
@@ -1281,11 +1292,6 @@ the number of window ends from m0 + 1 to m is at least ``GATE_WINDOWS``, and at 
 itself when ``GATE_WINDOWS`` is 0 at m0. A wait therefore lasts at most
 256 * ``GATE_WINDOWS`` symbols, and a block whose MSE never passes the gate still
 enters DATA on the good-symbol count, so a link never fails on the gate alone.
-A symbol m is judged against ``DATA_THR``, ``GATE_THR`` and ``GATE_WINDOWS``
-after the phase-1 strobe of pair m and before slot m + 2 starts, and the cycle
-inside that stretch is not specified. A write that completes in it may apply to
-symbol m or only from symbol m + 1 on, so firmware that needs a given symbol
-judged by a new value writes it before the phase-1 strobe of that symbol's pair.
 A write during a wait leaves the window ends already counted as counted. The
 counter reaches 2^``HOLD_EXP`` when it becomes at least that value, so a
 ``HOLD_EXP`` lowered below the running count starts the wait at the next good
@@ -1340,12 +1346,23 @@ always goes to BACKOFF and leaves the count as it is, even at zero. A spacing vi
 LOAD, HOLD or CONVERGE is a failed attempt with cause ``SPACING`` at the next slot start.
 In BACKOFF it only sets ``STROBE_ERR``.
 
-The backoff LFSR is 16 bits, b = {b[14:0], b[15] xor b[14] xor b[12] xor b[3]},
-with a 1 forced into the feedback when b is 0. It advances at every slot start in
-every phase and is loaded with ``SEED`` at reset and on every write of
-``HEK_BACKOFF``. BACKOFF lasts (b[WIDTH-1:0] * ``UNIT``) + 1 slots, with b taken at
-the slot where BACKOFF begins (before that slot's advance). WIDTH 0 gives one slot,
-and so does every BACKOFF of a slave (``ROLE`` = 1).
+The backoff LFSR is 16 bits, b = {b[14:0], b[15] xor b[14] xor b[12] xor b[3]}, with
+a 1 forced into the feedback when b is 0. It advances at every slot start in every
+phase, and the new value shows from slot cycle 0. It is loaded with ``SEED`` at
+reset and on every write of ``HEK_BACKOFF`` (see Collisions on one register).
+
+WIDTH and b are taken at the slot where BACKOFF begins, b before that slot's
+advance. BACKOFF counts its slots in units of ``UNIT`` slots from its first slot,
+and QUIET begins one slot after the unit boundary at which b[WIDTH-1:0] units are
+complete, so with a steady ``UNIT`` BACKOFF lasts (b[WIDTH-1:0] * ``UNIT``) + 1
+slots. A unit ends with the first of its slots whose count reaches the ``UNIT`` in
+force. A change of ``UNIT`` therefore applies to the unit under way, and units
+already counted keep their length. A ``UNIT`` of 0 ends the wait at the next unit
+boundary, which is the one before the current slot when no slot of the unit under
+way has been counted yet. WIDTH 0 gives one slot, and so does every BACKOFF of a
+slave (``ROLE`` = 1). For example, with ``SEED`` 0x1234 written two cycles before a
+slot start S, WIDTH 4 and ``UNIT`` 1, a BUSY failure at the slot start S + 20 takes
+b = 0x2469 (one advance, at S + 10), and BACKOFF lasts 10 slots.
 
 START, STOP and retrain
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1360,20 +1377,21 @@ first, then START, then a spacing violation, then the phase's own transitions
 CONVERGE timeout, a finished quiet window over the QUIET timeout, and a spacing
 violation in DATA over link loss). A START, STOP, spacing violation or strobe loss
 during the gate's wait ends it like any other CONVERGE slot, and nothing of the
-wait carries over to the next CONVERGE. A command written in
-the cycle that strobe loss is detected wins, and FAIL follows a cycle later if the
-strobes are still absent. Strobe loss is not a failed attempt: it uses no retry
-and sets FAILED only, even in DATA.
+wait carries over to the next CONVERGE. A command that takes effect in the cycle
+that strobe loss is detected wins, and FAIL follows a cycle later if the strobes are
+still absent. Strobe loss is not a failed attempt: it uses no retry and sets FAILED
+only, even in DATA.
 
 Energy thresholds are compared when the block result arrives, and a result that
-arrives in the slot of an energy restart is dropped. A ``QUIET_BLOCKS`` of 0 acts
-as 1, and a timeout of 0 fails at the first slot start after entry. BACKOFF reads
-``UNIT`` in every slot, so a change applies at once, and a ``UNIT`` of 0 gives one
-slot. When QUIET is entered between slots, its timer, block count and energy
-restart begin at the next slot start. RETRIES_LEFT resets to 0. Every write of
-``HEK_TRAIN`` also writes RETRIES, which is used at the next START. A START from DATA is a retrain: decisions stop at
-that boundary and QUIET begins. The phase machine's timers count slots, so a phase
-that waits on slots ends only through strobe loss, START or STOP when strobes stop.
+arrives in the slot of an energy restart is dropped. When QUIET is entered between
+slots, its timer, block count and energy restart begin at the next slot start. A
+``QUIET_BLOCKS`` of 0 acts as 1, and a timeout of 0 fails at the first slot start
+after the QUIET timer begins, which after an entry between slots is the second slot
+start after entry. RETRIES_LEFT resets to 0. Every write of ``HEK_TRAIN`` also
+writes RETRIES, which is used at the next START. A START from DATA is a retrain:
+decisions stop at that boundary and QUIET begins. The phase machine's timers count
+slots, so a phase that waits on slots ends only through strobe loss, START or STOP
+when strobes stop.
 
 Fail causes
 ~~~~~~~~~~~
@@ -1504,7 +1522,7 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x50
      - ``HEK_AGC_DC``
      - RO
-     - [5:0] AGC code, [31:12] dc
+     - [5:0] AGC code (0), [31:12] dc
    * - 0x54
      - ``HEK_MSE``
      - RO
@@ -1543,12 +1561,18 @@ return 0. Unused bits read 0 and ignore writes.
      - [15:0] K0 (0), [31:16] K1 (0)
 
 Every configuration field is live: it applies from the cycle after the write, with
-these exceptions. ``CONV_LATENCY``, ``PN_SEED``, ``ROLE``, ``POLE`` and ``TAIL_EN`` are
-sampled when QUIET is entered and hold for the attempt, because changing them
-mid-attempt would misalign the taps or the tail. The gear fields are read per
-update, so a gear change applies to the next update. The tail's LMS takes
-``EC_FREEZE`` and ``TAIL_STEP`` once per slot, in slot cycle 3 (see LMS of the
-tail).
+these exceptions. The transitions of a slot start are decided in the phase-1 strobe
+cycle before it, with the values in force in that cycle, so a write that completes
+in that cycle is first used at the next slot start, the fields sampled at QUIET
+entry included. ``CONV_LATENCY``, ``PN_SEED``, ``ROLE``, ``POLE`` and ``TAIL_EN``
+are sampled when QUIET is entered and hold for the attempt, because changing them
+mid-attempt would misalign the taps or the tail. The EC takes ``EC_FREEZE``, its
+gears and ``CHECK_SHIFT`` for an update cycle in the cycle before it, so a write
+that completes in slot cycle 7 first governs update cycle 9, and one that completes
+in cycle 8 the next slot's updates. The FFE and DFE update driven by err[k] is made
+in slot k + 3 and reads ``FFE_FREEZE``, ``DFE_FREEZE`` and its gear there, at a
+cycle that is not specified. The tail's LMS takes ``EC_FREEZE`` and ``TAIL_STEP``
+once per slot, in slot cycle 3 (see LMS of the tail).
 
 Collisions on one register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1563,11 +1587,20 @@ Collisions on one register
    * - START and STOP in one write
      - STOP
    * - START or STOP written while an earlier one is pending
-     - the later write replaces the pending one
-   * - ``HEK_STEP`` written while a step is pending
-     - the later request replaces the pending one
-   * - ``HEK_BACKOFF`` written in the cycle the LFSR advances
-     - the seed is loaded, the advance is lost
+     - the later write replaces the pending one, unless it completes in the phase-1
+       strobe cycle before the slot start at which the pending one takes effect.
+       The pending one then takes effect there and the later one at the next slot
+       start (a STOP completing at S - 4 and a START at S - 1, S a slot start, give
+       IDLE at S and QUIET at the next slot start)
+   * - ``HEK_STEP`` written with REQUEST while a step is pending
+     - the later request replaces the pending one, unless the write completes in
+       slot cycle 1 or 2 of the slot in which the pending step is issued. The
+       pending step then goes out and the new request waits for the next slot
+   * - ``HEK_BACKOFF`` written near a slot start
+     - ``SEED`` is in the LFSR from the second cycle after the write completes, and
+       its first advance is at the first slot start at least three cycles after the
+       write. A write that completes in either of the two cycles before a slot start
+       therefore loses that slot start's advance
    * - ``HEK_COEF_SEL`` written while a capture is pending
      - VALID clears, the new index is captured, the old one is dropped
    * - a read of ``HEK_COEF_DATA`` in the cycle its capture lands
@@ -1585,14 +1618,17 @@ never captured, and neither is BANK 3. ``COEF_READY`` is set when VALID rises.
 ``HEK_COEF_DATA`` resets to 0 with VALID clear. A read that ends in PSLVERR
 returns 0.
 
-In CONVERGE and DATA an FFE or DFE word is captured within two slots of the
-request. In the other phases it is captured within 20 cycles. When the strobes stop
-in CONVERGE or DATA, the capture follows the FAIL that strobe loss brings. The DFE
-taps are cleared eight cycles after reset, so a DFE readback before the first
-CONVERGE returns 0. The EC bank words are cleared in the first nine cycles after
-reset, so an EC readback before the first correlation pass also returns 0, and a
-request made during the clear is captured after it. The EC capture bound is given
-with the echo canceller's TDR scan above.
+An FFE or DFE word requested in CONVERGE or DATA is captured within two slots of the
+request, and one requested in another phase within 20 cycles. The exception is a DFE
+word requested in the last twelve cycles before the first CONVERGE slot m_c, or in
+the first two CONVERGE slots, which is captured by the end of slot m_c + 3. When the
+strobes stop in CONVERGE or DATA, the capture follows the FAIL that strobe loss
+brings. An FFE readback before the first CONVERGE slot after reset returns an
+unspecified value. The DFE taps are cleared eight cycles after reset, so a DFE
+readback before the first CONVERGE returns 0. The EC bank words are cleared in the
+first nine cycles after reset, so an EC readback before the first correlation pass
+also returns 0, and a request made during the clear is captured after it. The EC
+capture bound is given with the echo canceller's TDR scan above.
 
 Interrupt
 ~~~~~~~~~
