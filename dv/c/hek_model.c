@@ -97,6 +97,9 @@ void hek_m_init(struct hek_model *m) {
   }
   m->hooks = hooks;
   hek_m_regs_reset(m);
+  m->lms_ctrl = m->ctrl;
+  m->lms_ec_gear = m->ec_gear;
+  m->lms_resid = m->resid;
   m->phase = PH_IDLE;
   m->cause = CAUSE_NONE;
   m->lfsr = 0xACE1u;
@@ -171,6 +174,7 @@ void hek_m_cycle(struct hek_model *m, int adc_strobe, int adc_data, int pcs_symb
 
   /* fixed events of the slot */
   if (m->slot_running) hek_m_slot_events(m, pcs_symbol);
+  hek_m_step_request(m);
 
   if (adc_strobe) strobe(m, adc_data);
 
@@ -199,7 +203,22 @@ void hek_m_cycle(struct hek_model *m, int adc_strobe, int adc_data, int pcs_symb
     if (m->slot_running && m->slot_cycle < 15) m->slot_cycle++;
     hek_m_midslot(m);
   }
+
+  /* settings of this cycle, for an EC update cycle in the next */
+  m->lms_ctrl = m->ctrl;
+  m->lms_ec_gear = m->ec_gear;
+  m->lms_resid = m->resid;
+
+  /* a HEK_BACKOFF write loads the LFSR a cycle after it completes */
+  if (m->seed_load) {
+    m->lfsr = m->seed_value;
+    m->seed_load = 0;
+  }
   hek_m_apply_writes(m);
+
+  /* The FFE and DFE update of a new slot reads its freeze bits and gears in
+     that slot, so it follows the writes of the strobe cycle before it. */
+  if (m->pair_closed) hek_m_eq_update(m);
   m->cycle++;
   hek_m_snapshot(m);
 }

@@ -56,15 +56,13 @@ void hek_m_eq_start(struct hek_model *m) {
   m->window_done = 0;
   m->window_active = 0;
   m->hold = 0;
-  m->data_due = 0;
-  m->loss_due = 0;
 
   m->agc_code = (int)hek_field(m->agc, HEK_AGC_INIT_MASK, HEK_AGC_INIT_SHIFT);
-  m->agc_known = 1;
   m->agc_sum = 0;
   m->agc_pairs = 0;
   m->agc_block = 0;
   hek_m_timing_start(m);
+  hek_m_coef_converge(m);
   if (m->hooks.converge_start) m->hooks.converge_start(m, m->hooks.user);
 }
 
@@ -89,7 +87,6 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   int d;
   int i;
   int64_t e;
-  int window_end = 0;
 
   if (!m->eq_active || n < m->eq_first) return;
 
@@ -121,13 +118,12 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   }
 
   /* activity windows */
+  m->mse_ring[ring(n)] = m->mse;
+  m->window_ring[ring(n)] = -1;
   if (d != 0) m->activity++;
   if ((n - m->eq_first) % HEK_ACT_WINDOW == HEK_ACT_WINDOW - 1) {
-    uint32_t act_min = hek_field(m->converge, HEK_CONVERGE_ACT_MIN_MASK, HEK_CONVERGE_ACT_MIN_SHIFT);
-    m->window_done = 1;
-    m->window_active = (uint32_t)m->activity >= act_min;
+    m->window_ring[ring(n)] = m->activity;
     m->activity = 0;
-    window_end = 1;
   }
 
   /* phase strength for the master's main tap, which z[n] above did not see yet */
@@ -140,19 +136,31 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
     }
     if (n - m->eq_first == HEK_EQ_HOLD_MASTER - 1) master_main_tap(m);
   }
+}
 
-  if (tag == PH_CONVERGE) {
+/* Symbol n against DATA_THR, LOSS_THR, ACT_MIN and the gate, at slot start n + 3.
+   The specification leaves the cycle in slot n + 2 open, and we take its last
+   one, the strobe cycle whose settings this slot start uses anyway. */
+void hek_m_eq_judge(struct hek_model *m, long long n) {
+  int window_end;
+  int data;
+  if (!m->eq_active || n < m->eq_first || n > m->eq_last) return;
+  window_end = m->window_ring[ring(n)] >= 0;
+  data = m->data_ring[ring(n)];
+  if (window_end) {
+    uint32_t act_min = hek_field(m->converge, HEK_CONVERGE_ACT_MIN_MASK, HEK_CONVERGE_ACT_MIN_SHIFT);
+    m->window_done = 1;
+    m->window_active = (uint32_t)m->window_ring[ring(n)] >= act_min;
+  }
+  if (!data && m->phase == PH_CONVERGE) {
     uint32_t data_thr = hek_field(m->mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT);
-    int good = (uint32_t)m->mse < data_thr && m->window_done && m->window_active &&
+    int good = (uint32_t)m->mse_ring[ring(n)] < data_thr && m->window_done && m->window_active &&
                n - m->eq_first >= eq_hold(m);
-    hek_m_converge_symbol(m, n, good, window_end);
-  } else if (tag == PH_DATA) {
+    hek_m_converge_symbol(m, n, good, window_end, m->mse_ring[ring(n)]);
+  } else if (data && m->phase == PH_DATA) {
     uint32_t loss_thr = hek_field(m->mse_thr, HEK_MSE_THR_LOSS_THR_MASK, HEK_MSE_THR_LOSS_THR_SHIFT);
-    int loss = (uint32_t)m->mse > loss_thr || (window_end && !m->window_active);
-    if (loss && !m->loss_due) {
-      m->loss_due = 1;
-      m->loss_due_slot = n + 3;
-    }
+    int loss = (uint32_t)m->mse_ring[ring(n)] > loss_thr || (window_end && !m->window_active);
+    if (loss) m->loss_due = 1;
   }
 }
 
@@ -182,21 +190,22 @@ static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) 
   }
 }
 
-/* Slot start: the update driven by err[s - 3] lands, so z[s] and q[s] use
-   every update up to s - 3 and none later, and d[s - 2] is delivered. Once
-   the phase has left CONVERGE and DATA, with N their last pair, the FFE stops
-   after err[N - 2] and the DFE after err[N - 1]. */
-void hek_m_eq_slot(struct hek_model *m) {
-  long long s = m->slot;
-  long long k = s - 3;
-  long long n = s - 2;
-
+/* Slot start s: the update driven by err[s - 3] lands, so z[s] and q[s] use
+   every update up to s - 3 and none later. Once the phase has left CONVERGE and
+   DATA, with N their last pair, the FFE stops after err[N - 2] and the DFE
+   after err[N - 1]. */
+void hek_m_eq_update(struct hek_model *m) {
+  long long k = m->slot - 3;
   if (m->eq_active && k >= m->eq_first && k <= m->eq_last) {
     int left = !hek_m_eq_phase(m->phase);
     eq_update(m, k, !left || k <= m->eq_last - 2,
               (!left || k <= m->eq_last - 1) && k > m->dfe_done);
   }
+}
 
+/* Slot start: d[s - 2] is delivered */
+void hek_m_eq_slot(struct hek_model *m) {
+  long long n = m->slot - 2;
   if (m->eq_active && n >= m->eq_first && n <= m->eq_last && m->data_ring[ring(n)] &&
       m->phase == PH_DATA) {
     hek_m_push(m, HEK_S_DECISION, n, 0, m->d_ring[ring(n)], 0);

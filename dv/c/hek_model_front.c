@@ -261,7 +261,7 @@ void hek_m_slot_end_dsp(struct hek_model *m) {
   if (m->hooks.load_pass) m->hooks.load_pass(m, m->hooks.user);
 }
 
-/* one EC update cycle, at slot cycle 8 or 9 */
+/* one EC update cycle, at slot cycle 8 or 9, with the settings of the cycle before */
 void hek_m_lms_cycle(struct hek_model *m) {
   long long s = m->slot;
   int latency = m->latency;
@@ -272,16 +272,16 @@ void hek_m_lms_cycle(struct hek_model *m) {
   if (!m->filter_slot || !m->filter_previous) return;
   /* A frozen update cycle still rotates the banks, with the words held. A HOLD
      pair has no step, so the first CONVERGE slot after HOLD holds them too. */
-  if ((m->ctrl & HEK_CTRL_EC_FREEZE_MASK) || m->phase == PH_HOLD ||
+  if ((m->lms_ctrl & HEK_CTRL_EC_FREEZE_MASK) || m->phase == PH_HOLD ||
       (m->lms_res_pair == s - 1 && m->lms_tag == PH_HOLD)) {
     m->head = (w + 1) & (HEK_DEPTH - 1);
     return;
   }
   if (m->lms_res_pair != s - 1) return;
   if (m->lms_tag == PH_LOAD) {
-    shift = (int)hek_field(m->resid, HEK_RESID_CHECK_SHIFT_MASK, HEK_RESID_CHECK_SHIFT_SHIFT);
+    shift = (int)hek_field(m->lms_resid, HEK_RESID_CHECK_SHIFT_MASK, HEK_RESID_CHECK_SHIFT_SHIFT);
   } else {
-    shift = hek_m_gear_shift(m->ec_gear, (s - 1) - m->converge_slot) + 8;
+    shift = hek_m_gear_shift(m->lms_ec_gear, (s - 1) - m->converge_slot) + 8;
   }
   g[0] = hek_sat(hek_asr((int64_t)m->lms_res[0] * 256, shift), 28);
   g[1] = hek_sat(hek_asr((int64_t)m->lms_res[1] * 256, shift), 28);

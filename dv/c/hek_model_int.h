@@ -177,6 +177,12 @@ struct hek_model {
   uint32_t tdr;
   uint32_t events;
 
+  /* EC_FREEZE, the EC gears and CHECK_SHIFT as they were in the cycle before,
+     which is when the EC takes them for an update cycle */
+  uint32_t lms_ctrl;
+  uint32_t lms_ec_gear;
+  uint32_t lms_resid;
+
   /* writes completed in this cycle, applied at its end */
   struct hek_write writes[8];
   int write_count;
@@ -206,7 +212,12 @@ struct hek_model {
   long long command_cycle;
   long long phase_slots;
   uint32_t lfsr;
+  int seed_load;
+  uint32_t seed_value;
   long long backoff_draw;
+  long long backoff_units;
+  long long backoff_unit_slots;
+  int quiet_fresh;
   int latency;
   int role;
   uint32_t pn_attempt_seed;
@@ -224,15 +235,16 @@ struct hek_model {
   long long converge_slot;
   int converged_once;
   int data_due;
-  long long data_due_slot;
   int data_due_expired;
   int loss_due;
-  long long loss_due_slot;
 
-  /* step request */
-  int step_pending;
-  int step_eligible;
-  int step_dir;
+  /* manual step: the write, the request waiting for a slot start, the step armed in a slot */
+  int step_command;
+  int step_command_dir;
+  int step_request;
+  int step_request_dir;
+  int step_armed;
+  int step_armed_dir;
 
   /* timing loop */
   int64_t timing_integ;
@@ -248,7 +260,6 @@ struct hek_model {
   int32_t dc;
   int64_t dc_acc; /* Q11.20, dc is its upper 20 bits */
   int agc_code;
-  int agc_known;
   long long agc_sum;
   int agc_pairs;
   int agc_block;
@@ -311,6 +322,8 @@ struct hek_model {
   int d_ring[HEK_EQ_RING];
   int32_t err_ring[HEK_EQ_RING];
   int data_ring[HEK_EQ_RING];
+  int32_t mse_ring[HEK_EQ_RING];
+  int window_ring[HEK_EQ_RING]; /* nonzero decisions of the window that ends there, else -1 */
   long long eq_first;
   long long eq_last;
   long long dfe_done;
@@ -334,6 +347,8 @@ struct hek_model {
   int coef_bank;
   int coef_index;
   int coef_slots;
+  int coef_late;
+  int coef_undefined;
   int coef_valid;
   int32_t coef_data;
   uint32_t coef_unsure;
@@ -395,8 +410,11 @@ int hek_m_eq_phase(int phase);
 void hek_m_slot_transition(struct hek_model *m);
 void hek_m_midslot(struct hek_model *m);
 void hek_m_slot_events(struct hek_model *m, int pcs_symbol);
+void hek_m_step_request(struct hek_model *m);
 void hek_m_enter(struct hek_model *m, int phase, int at_slot_start);
-void hek_m_converge_symbol(struct hek_model *m, long long n, int good, int window_end);
+void hek_m_converge_symbol(struct hek_model *m, long long n, int good, int window_end, int32_t mse);
+void hek_m_eq_judge(struct hek_model *m, long long n);
+void hek_m_eq_update(struct hek_model *m);
 
 /* front end and echo canceller (hek_model_front.c) */
 void hek_m_sample(struct hek_model *m, int p, int y);
@@ -452,5 +470,6 @@ int hek_m_read(struct hek_model *m, int addr, uint32_t *data, uint32_t *mask);
 void hek_m_snapshot(struct hek_model *m);
 void hek_m_coef_log(struct hek_model *m, int bank, int index, int32_t before);
 void hek_m_coef_cycle(struct hek_model *m);
+void hek_m_coef_converge(struct hek_model *m);
 
 #endif

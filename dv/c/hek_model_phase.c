@@ -22,6 +22,7 @@ static uint32_t lfsr_next(uint32_t b) {
 void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
   m->phase = phase;
   m->phase_slots = 0;
+  m->quiet_fresh = 0;
   switch (phase) {
     case PH_QUIET:
       m->latency = (int)hek_field(m->ctrl, HEK_CTRL_CONV_LATENCY_MASK, HEK_CTRL_CONV_LATENCY_SHIFT);
@@ -36,9 +37,9 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
       m->slave_state = SQ_SEEK_QUIET;
       m->run_count = 0;
       m->filter_slot = 0;
-      m->data_due = 0;
-      m->loss_due = 0;
-      hek_m_energy_restart(m);
+      /* entered between slots, the timer and the blocks start at the next slot start */
+      if (at_slot_start) hek_m_energy_restart(m);
+      else m->quiet_fresh = 1;
       if (m->hooks.quiet_entry) m->hooks.quiet_entry(m, m->hooks.user);
       break;
     case PH_PROBE:
@@ -76,13 +77,10 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
       m->attempt = -1;
       m->filter_slot = 0;
       m->measuring = 0;
-      m->data_due = 0;
-      m->loss_due = 0;
       break;
     default:
       break;
   }
-  (void)at_slot_start;
 }
 
 /* A failed attempt at a slot start, with b the LFSR before this slot's advance.
@@ -90,6 +88,8 @@ void hek_m_enter(struct hek_model *m, int phase, int at_slot_start) {
 static int backoff(struct hek_model *m, uint32_t b) {
   uint32_t width = hek_field(m->backoff, HEK_BACKOFF_WIDTH_MASK, HEK_BACKOFF_WIDTH_SHIFT);
   m->backoff_draw = m->role == 1 ? 0 : (long long)(b & ((1u << width) - 1u));
+  m->backoff_units = 0;
+  m->backoff_unit_slots = 0;
   return PH_BACKOFF;
 }
 
@@ -164,19 +164,13 @@ static void apply_command(struct hek_model *m, int *next) {
 /* per-symbol state of the MSE gate, read at the symbol's decision slot */
 enum { GATE_WAITING = 1, GATE_HOLDS_TIMEOUT = 2 };
 
-/* One CONVERGE symbol n: the good-symbol count and the MSE gate's wait. What it
-   decides takes effect at slot n + 3, so the flags are kept for that slot. */
-void hek_m_converge_symbol(struct hek_model *m, long long n, int good, int window_end) {
+/* One CONVERGE symbol n, judged at slot start n + 3: the good-symbol count and
+   the MSE gate's wait. The flags are kept for the timeout of the next slot start. */
+void hek_m_converge_symbol(struct hek_model *m, long long n, int good, int window_end, int32_t mse) {
   uint32_t hold_exp = hek_field(m->converge, HEK_CONVERGE_HOLD_EXP_MASK, HEK_CONVERGE_HOLD_EXP_SHIFT);
   uint32_t gate_thr = hek_field(m->data_gate, HEK_DATA_GATE_THR_MASK, HEK_DATA_GATE_THR_SHIFT);
   uint32_t windows = hek_field(m->data_gate, HEK_DATA_GATE_WINDOWS_MASK, HEK_DATA_GATE_WINDOWS_SHIFT);
   int flags = 0;
-
-  /* DATA is decided already, the two symbols before it change nothing */
-  if (m->data_due) {
-    m->gate_ring[n & (HEK_EQ_RING - 1)] = GATE_WAITING;
-    return;
-  }
 
   m->hold = good ? m->hold + 1 : 0;
   if (!good) {
@@ -195,10 +189,9 @@ void hek_m_converge_symbol(struct hek_model *m, long long n, int good, int windo
     if (m->gate_waiting) {
       bound_out = started ? windows == 0 : window_end && m->gate_ends >= (long long)windows;
       if (started) flags |= GATE_HOLDS_TIMEOUT;
-      if ((uint32_t)m->mse < gate_thr || bound_out) {
+      if ((uint32_t)mse < gate_thr || bound_out) {
         m->data_due = 1;
-        m->data_due_slot = n + 3;
-        m->data_due_expired = (uint32_t)m->mse >= gate_thr;
+        m->data_due_expired = (uint32_t)mse >= gate_thr;
         flags |= GATE_HOLDS_TIMEOUT;
       }
     }
@@ -225,12 +218,15 @@ void hek_m_slot_transition(struct hek_model *m) {
   long long a_next = m->attempt_active ? s - m->probe_slot : -1;
   struct hek_block block = m->block;
   int block_due = block.valid && block.pair <= s - 2;
-  int data_due = m->data_due && m->data_due_slot <= s;
-  int loss_due = m->loss_due && m->loss_due_slot <= s;
+  int data_due;
+  int loss_due;
 
+  hek_m_eq_judge(m, s - 3);
+  data_due = m->data_due;
+  loss_due = m->loss_due;
+  m->data_due = 0;
+  m->loss_due = 0;
   if (block_due) m->block.valid = 0;
-  if (data_due) m->data_due = 0;
-  if (loss_due) m->loss_due = 0;
   m->phase_slots++;
 
   if (m->command != 0) {
@@ -251,6 +247,12 @@ void hek_m_slot_transition(struct hek_model *m) {
         uint32_t blocks = hek_field(m->quiet, HEK_QUIET_BLOCKS_MASK, HEK_QUIET_BLOCKS_SHIFT);
         uint32_t timeout = hek_field(m->quiet, HEK_QUIET_TIMEOUT_MASK, HEK_QUIET_TIMEOUT_SHIFT);
         int passed = 0;
+        if (m->quiet_fresh) {
+          m->quiet_fresh = 0;
+          m->phase_slots = 0;
+          hek_m_energy_restart(m);
+          break;
+        }
         if (block_due && block.epoch == m->energy_epoch) {
           uint32_t thr = hek_field(m->quiet, HEK_QUIET_THR_MASK, HEK_QUIET_THR_SHIFT);
           int loud = block.value > (long long)thr;
@@ -329,21 +331,28 @@ void hek_m_slot_transition(struct hek_model *m) {
           next = PH_IDLE;
         }
         break;
-      case PH_BACKOFF:
-        /* UNIT is read in every slot */
-        if (m->phase_slots >= m->backoff_draw * (long long)hek_field(m->backoff, HEK_BACKOFF_UNIT_MASK,
-                                                                  HEK_BACKOFF_UNIT_SHIFT) + 1) {
+      case PH_BACKOFF: {
+        /* A unit ends at the first slot whose count reaches the UNIT of that slot
+           start, so a new UNIT changes the unit under way and no earlier one. */
+        long long unit = (long long)hek_field(m->backoff, HEK_BACKOFF_UNIT_MASK, HEK_BACKOFF_UNIT_SHIFT);
+        if (m->backoff_unit_slots == 0 && (m->backoff_units >= m->backoff_draw || unit == 0)) {
           next = PH_QUIET;
+        } else if (m->backoff_unit_slots + 1 >= unit) {
+          m->backoff_units++;
+          m->backoff_unit_slots = 0;
+        } else {
+          m->backoff_unit_slots++;
         }
         break;
+      }
       default:
         break;
     }
   }
   m->violation = 0;
 
-  /* the LFSR advances at every slot start, a seed written now overrides it */
-  m->lfsr = lfsr_next(b);
+  /* the LFSR advances at every slot start, unless a seed reaches it in this cycle */
+  if (!m->seed_load) m->lfsr = lfsr_next(b);
 
   if (next != old || reenter) hek_m_enter(m, next, 1);
   if (!checked_phase(m->phase)) {
@@ -394,9 +403,6 @@ void hek_m_midslot(struct hek_model *m) {
 void hek_m_slot_events(struct hek_model *m, int pcs_symbol) {
   long long s = m->slot;
   switch (m->slot_cycle) {
-    case 0:
-      if (m->step_pending) m->step_eligible = 1;
-      break;
     case 1:
       if (hek_m_eq_phase(m->phase)) {
         int symbol = pcs_symbol;
@@ -412,11 +418,9 @@ void hek_m_slot_events(struct hek_model *m, int pcs_symbol) {
       int loop_dir = 0;
       int loop_step = hek_m_timing_take(m, s, &loop_dir);
       hek_m_push(m, HEK_S_DAC, s, hek_m_x(m, s), 0, 0);
-      if (m->step_pending && m->step_eligible) {
+      if (m->step_armed) {
         /* a manual step wins and the loop's step of this slot is lost */
-        hek_m_push(m, HEK_S_STEP, s, m->step_dir, 0, 0);
-        m->step_pending = 0;
-        m->step_eligible = 0;
+        hek_m_push(m, HEK_S_STEP, s, m->step_armed_dir, 0, 0);
       } else if (loop_step) {
         hek_m_push(m, HEK_S_STEP, s, loop_dir, 0, 0);
       }
@@ -437,5 +441,25 @@ void hek_m_slot_events(struct hek_model *m, int pcs_symbol) {
       break;
     default:
       break;
+  }
+}
+
+/* A manual request reaches the timing unit a cycle after its write and is armed
+   at the next slot start. A later request disarms a step in slot cycle 0 only,
+   so a write that completes in slot cycle 1 or 2 lets the armed step go out. */
+void hek_m_step_request(struct hek_model *m) {
+  int slot_start = m->slot_running && m->slot_cycle == 0;
+  int step_cycle = m->slot_running && m->slot_cycle == 2;
+  if (m->step_command) {
+    m->step_request = 1;
+    m->step_request_dir = m->step_command_dir;
+    m->step_armed = 0;
+    m->step_command = 0;
+  } else if (slot_start) {
+    m->step_armed = m->step_request;
+    m->step_armed_dir = m->step_request_dir;
+    m->step_request = 0;
+  } else if (step_cycle) {
+    m->step_armed = 0;
   }
 }

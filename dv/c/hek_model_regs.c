@@ -79,6 +79,7 @@ static int coef_in_range(int bank, int index) {
 }
 
 static void coef_request(struct hek_model *m, uint32_t data) {
+  long long slot = m->pair_closed ? m->slot - 1 : m->slot;
   m->coef_sel = data & (HEK_COEF_SEL_INDEX_MASK | HEK_COEF_SEL_BANK_MASK);
   m->coef_bank = (int)hek_field(data, HEK_COEF_SEL_BANK_MASK, HEK_COEF_SEL_BANK_SHIFT);
   m->coef_index = (int)hek_field(data, HEK_COEF_SEL_INDEX_MASK, HEK_COEF_SEL_INDEX_SHIFT);
@@ -86,15 +87,30 @@ static void coef_request(struct hek_model *m, uint32_t data) {
   m->coef_slots = 0;
   m->coef_valid = 0;
   m->coef_pending = coef_in_range(m->coef_bank, m->coef_index);
+  /* The FFE words have no defined value before the first CONVERGE slot. A DFE
+     request in the first two CONVERGE slots, or in the cycle before them, waits
+     for the end of slot m_c + 3 (see also hek_m_coef_converge). */
+  m->coef_undefined = m->coef_bank == (int)HEK_BANK_FFE && m->converge_slot < 0;
+  m->coef_late = m->coef_bank == (int)HEK_BANK_DFE && hek_m_eq_phase(m->phase) &&
+                 m->converge_slot >= 0 && slot <= m->converge_slot + 1;
   /* The EC capture has no bound yet, so VALID, DATA and COEF_READY stay
      unchecked after an EC request until a later request replaces it. */
   if (m->coef_pending && m->coef_bank == (int)HEK_BANK_EC) m->coef_ready_unsure = 2;
   else if (m->coef_ready_unsure == 2) m->coef_ready_unsure = 1;
 }
 
+/* A DFE request in the last twelve cycles before the first CONVERGE slot, at
+   the entry to CONVERGE */
+void hek_m_coef_converge(struct hek_model *m) {
+  if (m->coef_pending && m->coef_bank == (int)HEK_BANK_DFE && m->cycle - m->coef_write_cycle <= 11) {
+    m->coef_late = 1;
+  }
+}
+
 /* An FFE or DFE capture is certain within two slots while the equalizer runs
    and within 20 cycles when it does not. We settle it at the later bound, so a
-   read from 21 cycles after the write on must see it. */
+   read from 21 cycles after the write on must see it. A late DFE request
+   settles at the end of slot m_c + 3. */
 void hek_m_coef_cycle(struct hek_model *m) {
   long long age;
   int running;
@@ -102,7 +118,13 @@ void hek_m_coef_cycle(struct hek_model *m) {
   if (m->pair_closed) m->coef_slots++;
   age = m->cycle - m->coef_write_cycle;
   running = hek_m_eq_phase(m->phase);
-  if (age < 20 || (running && m->coef_slots < 3)) return;
+  if (age < 20) return;
+  if (running && m->coef_late) {
+    long long last = m->converge_slot + 3;
+    if (m->slot < last || (m->slot == last && !m->pair_closed)) return;
+  } else if (running && m->coef_slots < 3) {
+    return;
+  }
   {
     int32_t value = coef_word(m, m->coef_bank, m->coef_index);
     uint32_t unsure = 0;
@@ -115,6 +137,7 @@ void hek_m_coef_cycle(struct hek_model *m) {
         unsure |= (uint32_t)(entry->before ^ value);
       }
     }
+    if (m->coef_undefined) unsure = HEK_COEF_DATA_DATA_MASK;
     m->coef_data = value;
     m->coef_unsure = unsure & HEK_COEF_DATA_DATA_MASK;
     m->coef_valid = 1;
@@ -199,7 +222,6 @@ static uint32_t reg_value(const struct hek_model *m, int index, uint32_t *unknow
     case HEK_AGC_DC:
       value = ((uint32_t)m->agc_code & HEK_AGC_DC_CODE_MASK) |
               (((uint32_t)m->dc << HEK_AGC_DC_DC_SHIFT) & HEK_AGC_DC_DC_MASK);
-      if (!m->agc_known) *unknown |= HEK_AGC_DC_CODE_MASK;
       /* dc_seed is taken back if the load-pass slot is cut, which we learn
          only at its phase-1 strobe, so dc is not predicted in that slot */
       if (m->seed_slot) *unknown |= HEK_AGC_DC_DC_MASK;
@@ -322,9 +344,9 @@ void hek_m_apply_writes(struct hek_model *m) {
         m->mse_thr = data;
         break;
       case HEK_BACKOFF:
-        /* loaded after the slot-start advance of this cycle, so the advance is lost */
         m->backoff = data & 0xFF07FFFFu;
-        m->lfsr = data & HEK_BACKOFF_SEED_MASK;
+        m->seed_load = 1;
+        m->seed_value = data & HEK_BACKOFF_SEED_MASK;
         break;
       case HEK_EC_GEAR:
         m->ec_gear = data & 0x00FFFFFFu;
@@ -340,9 +362,8 @@ void hek_m_apply_writes(struct hek_model *m) {
         break;
       case HEK_STEP:
         if (data & HEK_STEP_REQUEST_MASK) {
-          m->step_pending = 1;
-          m->step_eligible = 0;
-          m->step_dir = (int)hek_field(data, HEK_STEP_DIR_MASK, HEK_STEP_DIR_SHIFT);
+          m->step_command = 1;
+          m->step_command_dir = (int)hek_field(data, HEK_STEP_DIR_MASK, HEK_STEP_DIR_SHIFT);
         }
         break;
       case HEK_AGC:

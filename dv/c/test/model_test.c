@@ -362,6 +362,17 @@ static void run_until_phase(int phase, long long limit) {
   while (hek_model_phase() != phase && limit-- > 0) run_cycle();
 }
 
+static void run_to_slot(long long slot) {
+  while (last_slot < slot && cycle < 40000000) run_cycle();
+}
+
+/* run to slot cycle k of the next slot, so that a write_reg() completes there */
+static void to_slot_cycle(int k) {
+  long long slot = last_slot;
+  while (last_slot == slot) run_cycle();
+  run(k);
+}
+
 /* A slave probes only after a master's probe and silence, so the far end
    stands in for one: a quiet block, 512 loud blocks, then nothing. */
 static void stand_in_probe(void) {
@@ -395,7 +406,8 @@ static void test_reset_values(void) {
       {0x14, 0},           {0x18, 0x000000FFu}, {0x1C, 8},           {0x20, 0x40080010u},
       {0x24, 0x007A0040u}, {0x28, 16},          {0x2C, 0x00400A30u}, {0x30, 0x40001000u},
       {0x34, 0x4004ACE1u}, {0x38, 0x000DCCABu}, {0x3C, 0x0006C4A2u}, {0x40, 0x0006C4A2u},
-      {0x44, 0x00000D03u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x58, 0x0089u},
+      {0x44, 0x00000D03u}, {0x48, 0},           {0x4C, 0x01F44010u}, {0x50, 0},
+      {0x58, 0x0089u},
       {0x5C, 0},           {0x64, 14},          {PEER_ADDR, 0x00204224u}, {GATE_ADDR, 0x008001B7u},
       {0x70, 0x00012105u}, {0x74, 0},
   };
@@ -416,6 +428,12 @@ static void test_reset_values(void) {
         "STATUS after reset 0x%08x mask 0x%08x", value, mask);
   value = read_reg(0x60, &mask, &ok);
   CHECK(ok && (mask & 0x80000000u) && !(value & 0x80000000u), "COEF_DATA VALID after reset");
+  /* an FFE word before the first CONVERGE slot has no defined value */
+  write_reg(HEK_COEF_SEL, 0x103u);
+  run(25);
+  value = read_reg(0x60, &mask, &ok);
+  CHECK(ok && (value & 0x80000000u) && mask == 0xFFF00000u,
+        "FFE readback before CONVERGE: 0x%08x mask 0x%08x", value, mask);
   value = read_reg(0xFC, &mask, &ok);
   CHECK(!ok, "read of 0xFC must fail");
 
@@ -619,6 +637,35 @@ static void test_lms_slots(void) {
     head = (head + updates) % 8;
   }
   CHECK(events[6] == 0, "slot lengths 9 to 11 raised STROBE_ERR");
+
+  /* EC_FREEZE for an update cycle is taken in the cycle before it: written in
+     slot cycle 7 it holds update cycle 9 only, in cycle 8 the next slot's */
+  {
+    static const struct {
+      int cycle;
+      unsigned ctrl;
+      int first; /* update cycles 8 and 9 that change their words */
+      int second;
+    } writes[] = {{7, 0x3102u, 1, 0}, {8, 0x3100u, 0, 0}, {6, 0x3102u, 0, 0}, {8, 0x3100u, 0, 0},
+                  {0, 0x3100u, 1, 1}};
+    for (i = 0; i < (int)(sizeof(writes) / sizeof(writes[0])); i++) {
+      int before[TAPS];
+      int wrong = 0;
+      long long slot = last_slot;
+      for (k = 0; k < TAPS; k++) before[k] = hek_model_tap(k);
+      if (writes[i].cycle > 0) run(writes[i].cycle);
+      write_reg(HEK_CTRL, writes[i].ctrl);
+      while (last_slot == slot) run_cycle();
+      for (k = 0; k < TAPS; k++) {
+        int w = k % 8;
+        int expected = (w == head && writes[i].first) || (w == (head + 1) % 8 && writes[i].second);
+        if ((hek_model_tap(k) != before[k]) != expected) wrong++;
+      }
+      CHECK(wrong == 0, "EC_FREEZE 0x%x written in slot cycle %d: %d words against the rule",
+            writes[i].ctrl, writes[i].cycle, wrong);
+      head = (head + 2) % 8;
+    }
+  }
 }
 
 /* strobe loss, START and STOP without slots */
@@ -653,6 +700,34 @@ static void test_strobe_loss(void) {
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | HEK_TRAIN_STOP_MASK);
   run(20);
   CHECK(hek_model_phase() == 0, "START and STOP together gave phase %d", hek_model_phase());
+}
+
+/* A QUIET timeout of 0 fails at the first slot start after the QUIET timer
+   begins, which after an entry between slots is the second slot start. */
+static void test_quiet_timeout_zero(void) {
+  long long entry_slot;
+  start_over();
+  run(40);
+  write_reg(HEK_QUIET, 0x00080010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(7, 200);
+  CHECK(phase_start[7] == phase_start[1] + 1 && hek_model_cause() == 1,
+        "QUIET at slot %lld, BACKOFF at %lld, cause %d", phase_start[1], phase_start[7],
+        hek_model_cause());
+
+  write_reg(HEK_TRAIN, HEK_TRAIN_STOP_MASK);
+  run_until_phase(0, 200);
+  strobes_on = 0;
+  run(20);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_until_phase(1, 20);
+  entry_slot = last_slot;
+  strobes_on = 1;
+  next_strobe = cycle + 3;
+  run_until_phase(7, 200);
+  CHECK(phase_start[1] == entry_slot + 1 && phase_start[7] == entry_slot + 2 && hek_model_cause() == 1,
+        "QUIET entered in slot %lld: QUIET slot %lld, BACKOFF at %lld, cause %d", entry_slot,
+        phase_start[1], phase_start[7], hek_model_cause());
 }
 
 /* spacing checks: an extra strobe fails the attempt at the next slot start */
@@ -718,6 +793,105 @@ static void test_backoff(void) {
   run_until_phase(8, 20000 * 10);
   CHECK(hek_model_phase() == 8 && events[2] == 3 && events[3] == 1,
         "phase %d after the retries, %lld failed attempts", hek_model_phase(), events[2]);
+}
+
+/* BUSY at slot q0 + 1024 on a loud line with QUIET_TIMEOUT 1, from START at a slot start */
+static long long busy_setup(void) {
+  start_over();
+  far_on = 1;
+  run(40);
+  write_reg(HEK_QUIET, 0x01080010u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (2u << 4));
+  run_until_phase(1, 100);
+  return phase_start[1] + 1024;
+}
+
+/* The transitions of a slot start use the settings of the strobe cycle before
+   it: QUIET_TIMEOUT raised in that cycle still fails the attempt there, and a
+   START completing there waits for the next slot start behind a pending STOP. */
+static void test_slot_start_writes(void) {
+  long long slot;
+  int k;
+  for (k = 8; k <= 9; k++) {
+    long long fail_slot = busy_setup();
+    run_to_slot(fail_slot - 2);
+    to_slot_cycle(k);
+    write_reg(HEK_QUIET, 0x02080010u);
+    run_to_slot(fail_slot);
+    CHECK((hek_model_phase() == 7) == (k == 9), "QUIET_TIMEOUT 2 written in slot cycle %d before slot "
+          "start q0 + 1024: phase %d there", k, hek_model_phase());
+  }
+
+  busy_setup();
+  run(500);
+  to_slot_cycle(6);
+  slot = last_slot + 1;
+  write_reg(HEK_TRAIN, HEK_TRAIN_STOP_MASK);
+  run(2);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK | (1u << 4));
+  run_to_slot(slot + 1);
+  CHECK(slot_phase[slot] == 0 && slot_phase[slot + 1] == 1,
+        "STOP at S - 4 and START at S - 1: phase %d at S, %d at the next slot start", slot_phase[slot],
+        slot_phase[slot + 1]);
+}
+
+/* The seed shows from the second cycle after its write, and its first advance
+   is at the first slot start at least three cycles after the write. */
+static void test_backoff_seed(void) {
+  static const struct {
+    int cycle; /* slot cycle of the write, three slots before the failure */
+    unsigned b;
+  } cases[] = {{7, 0x48D3u}, {8, 0x2469u}, {9, 0x2469u}};
+  size_t i;
+  CHECK(lfsr_reference(0x1234u) == 0x2469u && lfsr_reference(0x2469u) == 0x48D3u, "LFSR reference");
+  for (i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    long long fail_slot = busy_setup();
+    long long length = (long long)(cases[i].b & 15u) + 1;
+    run_to_slot(fail_slot - 4);
+    to_slot_cycle(cases[i].cycle);
+    write_reg(HEK_BACKOFF, 0x01041234u);
+    run_until_phase(7, 100);
+    CHECK(last_slot == fail_slot, "BUSY at slot %lld, expected %lld", last_slot, fail_slot);
+    run_until_phase(1, 100 * 12);
+    CHECK(last_slot - fail_slot == length,
+          "seed written in slot cycle %d: BACKOFF lasted %lld slots, b 0x%04x gives %lld", cases[i].cycle,
+          last_slot - fail_slot, cases[i].b, length);
+  }
+}
+
+/* A unit ends at the first slot whose count reaches the UNIT in force. With
+   WIDTH 2 and a draw of 3, UNIT 4 becomes 2 or 0 in the second slot of the
+   second unit. */
+static void test_backoff_unit(void) {
+  static const struct {
+    unsigned unit;
+    long long quiet; /* first QUIET slot after the failure */
+  } cases[] = {{2, 9}, {0, 7}, {4, 13}};
+  unsigned seed = 1;
+  size_t i;
+  for (i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    long long fail_slot = busy_setup();
+    long long s;
+    unsigned b;
+    /* written in slot cycle 0 of slot w, the seed first advances at w + 1 */
+    for (;; seed++) {
+      b = seed;
+      for (s = 0; s < fail_slot - 1 - (fail_slot - 100); s++) b = lfsr_reference(b);
+      if ((b & 3u) == 3u) break;
+    }
+    run_to_slot(fail_slot - 101);
+    to_slot_cycle(0);
+    write_reg(HEK_BACKOFF, 0x04020000u | seed);
+    run_until_phase(7, 2000);
+    CHECK(last_slot == fail_slot, "BUSY at slot %lld, expected %lld", last_slot, fail_slot);
+    run_to_slot(fail_slot + 4);
+    to_slot_cycle(0);
+    write_reg(HEK_BACKOFF, (cases[i].unit << 24) | 0x00020000u | seed);
+    run_until_phase(1, 100 * 12);
+    CHECK(last_slot - fail_slot == cases[i].quiet,
+          "UNIT 4, then %u from the sixth BACKOFF slot: QUIET after %lld slots, expected %lld",
+          cases[i].unit, last_slot - fail_slot, cases[i].quiet);
+  }
 }
 
 /* a spacing violation in BACKOFF sets STROBE_ERR only, and BACKOFF still ends
@@ -819,6 +993,52 @@ static void test_equalizer_start(void) {
   CHECK(tx_requests > 0, "no TX request in CONVERGE");
 }
 
+/* A DFE request from twelve cycles before the first CONVERGE slot through the
+   first two CONVERGE slots is captured by the end of slot m_c + 3. The run to
+   CONVERGE repeats exactly, so the first one gives the entry cycle. */
+static long long readback_entry_run(long long write_cycle, long long write_slot) {
+  const struct eq_setup setup = {.main_tap = 2, .open_check = 1, .agc = 0x012C4010u};
+  equalizer_setup(&setup);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  run_until_phase(4, 4000000);
+  far_on = 1;
+  far_amplitude = 100.0;
+  hold_threshold();
+  if (write_cycle >= 0) {
+    while (cycle < write_cycle) run_cycle();
+    write_reg(HEK_COEF_SEL, 0x200u);
+  }
+  run_until_phase(5, 400000);
+  if (write_slot >= 0) {
+    run_to_slot(write_slot);
+    run(3);
+    write_reg(HEK_COEF_SEL, 0x200u);
+  }
+  return cycle;
+}
+
+static void test_readback_entry(void) {
+  long long entry = readback_entry_run(-1, -1);
+  long long mc = last_slot;
+  int i;
+  for (i = 0; i < 4; i++) {
+    unsigned mask;
+    unsigned value;
+    if (i < 2) readback_entry_run(entry - 12 + 11 * i, -1);
+    else readback_entry_run(-1, mc + i - 2);
+    CHECK(phase_start[5] == mc, "the repeated run entered CONVERGE at slot %lld, not %lld", phase_start[5], mc);
+    run_to_slot(mc + 3);
+    run(8);
+    value = read_reg(0x60, &mask, NULL);
+    CHECK(!(mask & 0x80000000u), "DFE request %d: VALID 0x%08x mask 0x%08x in slot m_c + 3", i, value, mask);
+    run_to_slot(mc + 4);
+    run(3);
+    value = read_reg(0x60, &mask, NULL);
+    CHECK((mask & 0x80000000u) && (value & 0x80000000u), "DFE request %d: VALID 0x%08x mask 0x%08x in slot m_c + 4",
+          i, value, mask);
+  }
+}
+
 /* two instances keep separate state, queues and registers */
 static void test_instances(void) {
   long long index;
@@ -857,7 +1077,9 @@ static void test_instances(void) {
   hek_model_select(0);
 }
 
-/* manual step in slot cycle 2 of the next slot */
+/* Manual steps in 10-cycle slots: a request is issued in the first slot that
+   starts at least two cycles after its write. A later request replaces it,
+   unless it completes in slot cycle 1 or 2 of the slot that issues it. */
 static void test_step(void) {
   long long slot;
   start_over();
@@ -867,6 +1089,56 @@ static void test_step(void) {
   run(30);
   CHECK(steps == 1 && step_slot == slot + 1, "%lld steps, in slot %lld after %lld", steps,
         step_slot, slot);
+
+  /* written two cycles and one cycle before a slot start */
+  to_slot_cycle(8);
+  slot = last_slot;
+  write_reg(HEK_STEP, 1);
+  run(20);
+  CHECK(step_count == 2 && step_at[1] == slot + 1, "step written in slot cycle 8 went out in slot %lld of %lld",
+        step_at[1], slot);
+  to_slot_cycle(9);
+  slot = last_slot;
+  write_reg(HEK_STEP, 1);
+  run(30);
+  CHECK(step_count == 3 && step_at[2] == slot + 2, "step written in slot cycle 9 went out in slot %lld of %lld",
+        step_at[2], slot);
+
+  /* a second request in slot cycle 0 of the issuing slot replaces the first */
+  to_slot_cycle(5);
+  slot = last_slot;
+  write_reg(HEK_STEP, 1);
+  to_slot_cycle(0);
+  write_reg(HEK_STEP, 3);
+  run(30);
+  CHECK(step_count == 4 && step_at[3] == slot + 2 && step_dir[3] == 1,
+        "request replaced in slot cycle 0: %lld steps, last in slot %lld of %lld, direction %d",
+        step_count, step_at[3], slot, step_dir[3]);
+
+  /* in slot cycle 1 the armed step still goes out, the new one in the next slot */
+  for (int k = 1; k <= 2; k++) {
+    long long before = step_count;
+    to_slot_cycle(5);
+    slot = last_slot;
+    write_reg(HEK_STEP, 1);
+    to_slot_cycle(k);
+    write_reg(HEK_STEP, 3);
+    run(30);
+    CHECK(step_count == before + 2 && step_at[before] == slot + 1 && step_dir[before] == 0 &&
+              step_at[before + 1] == slot + 2 && step_dir[before + 1] == 1,
+          "second request in slot cycle %d: %lld steps, slots %lld %lld of %lld", k, step_count - before,
+          step_at[before], step_at[before + 1], slot);
+  }
+
+  /* a write with REQUEST clear leaves the pending request as it is */
+  to_slot_cycle(5);
+  slot = last_slot;
+  write_reg(HEK_STEP, 1);
+  write_reg(HEK_STEP, 2);
+  run(30);
+  CHECK(step_count == 9 && step_at[8] == slot + 1 && step_dir[8] == 0,
+        "write without REQUEST: %lld steps, last in slot %lld of %lld, direction %d", step_count,
+        step_at[8], slot, step_dir[8]);
 }
 
 /* W1C against an event in the same cycle */
@@ -888,7 +1160,9 @@ static void test_irq(void) {
 }
 
 /* Our own count of DATA entry on the slicer stream of m_c on. Each setting holds
-   from symbol `from` on. Symbol m is good when mse after m is below DATA_THR,
+   from symbol `from` on. The model judges symbol m with the settings of the last
+   cycle of slot m + 2, so a write in slot cycle 0 of slot x holds from symbol
+   x - 2 on, where the specification leaves x - 2 open. Symbol m is good when mse after m is below DATA_THR,
    the latest completed activity window was active and m - m_c is at least hold.
    The count reaching 2^HOLD_EXP at m0 starts the MSE gate's wait, which ends in
    DATA at slot m + 3 when mse is below GATE_THR or when the GATE_WINDOWS-th
@@ -1072,10 +1346,6 @@ static int taps_at_start(int main_tap) {
     if (hek_model_dfe_tap(i) != 0) return 0;
   }
   return 1;
-}
-
-static void run_to_slot(long long slot) {
-  while (last_slot < slot && cycle < 40000000) run_cycle();
 }
 
 /* Writes each setting in the first cycle of its slot, so it holds for that
@@ -1776,6 +2046,26 @@ static void test_gears(int role) {
 
   printf("gears, role %d: FFE and DFE words checked after err[m_c + %lld] to err[m_c + %lld]\n",
          role, hold, last);
+
+  /* FFE_FREEZE and DFE_FREEZE written in the last cycle of slot k + 2 hold the
+     update by err[k], and cleared there they let the next one through */
+  if (role == 1) {
+    int held;
+    int moved_again;
+    run(9);
+    take_words(&before);
+    write_reg(HEK_CTRL, 0x210Du);
+    take_words(&after);
+    held = words_match(before.ffe, after.ffe, 16) && words_match(before.dfe, after.dfe, 48);
+    run(9);
+    take_words(&before);
+    write_reg(HEK_CTRL, 0x2101u);
+    take_words(&after);
+    moved_again = !words_match(before.ffe, after.ffe, 16) || !words_match(before.dfe, after.dfe, 48);
+    CHECK(held && moved_again && after.slot == before.slot + 1,
+          "gears: freeze written in the last cycle of a slot: update held %d, next update made %d", held,
+          moved_again);
+  }
 }
 
 /* line and settings shared by the equalizer hold and MSE gate checks. The AGC code is
@@ -1980,7 +2270,7 @@ static void test_gate(void) {
   m0 = hek_model_gate_start();
   CHECK(m0 >= mc && m0 < x - 2 * 256, "gate write: wait from m_c + %lld", m0 - mc);
   plan[1] = plan[0];
-  plan[1].from = x - mc;
+  plan[1].from = x - 2 - mc;
   plan[1].data_gate = 0x00020000u;
   write_reg(GATE_ADDR, plan[1].data_gate);
   data = gate_entry("gate write", 1, mc, plan, 2, 1, 1);
@@ -1996,18 +2286,18 @@ static void test_gate(void) {
     run_to_slot(x);
     steps[0] = plan[0];
     steps[1] = plan[0];
-    steps[1].from = x - mc;
+    steps[1].from = x - 2 - mc;
     steps[1].mse_thr = 0x40000000u;
     steps[2] = plan[0];
-    steps[2].from = x + 1 - mc;
+    steps[2].from = x - 1 - mc;
     write_reg(HEK_MSE_THR, steps[1].mse_thr);
     run_to_slot(x + 1);
     write_reg(HEK_MSE_THR, steps[2].mse_thr);
     data = gate_entry("gate bad symbol", 1, mc, steps, 3, 1, 1);
     m0 = hek_model_gate_start();
-    CHECK(m0 == x + 1024 && data == window_end_after(mc, window_end_after(mc, m0)) + 3,
+    CHECK(m0 == x - 2 + 1024 && data == window_end_after(mc, window_end_after(mc, m0)) + 3,
           "gate bad symbol: second wait from m_c + %lld, DATA at m_c + %lld, bad symbol m_c + %lld",
-          m0 - mc, data - mc, x - mc);
+          m0 - mc, data - mc, x - 2 - mc);
   }
 
   /* the CONVERGE timeout (3,072 slots) falls due in a wait and is held off,
@@ -2021,7 +2311,7 @@ static void test_gate(void) {
   x = mc + 4000;
   run_to_slot(x);
   plan[1] = plan[0];
-  plan[1].from = x - mc;
+  plan[1].from = x - 2 - mc;
   plan[1].mse_thr = 0x40000000u;
   write_reg(HEK_MSE_THR, plan[1].mse_thr);
   run_until_phase(7, 100 * 10);
@@ -2032,9 +2322,9 @@ static void test_gate(void) {
     CHECK(hek_model_phase() == 7 && hek_model_cause() == 4 && hek_model_retries_left() == 0,
           "gate timeout: phase %d cause %d retries %d", hek_model_phase(), hek_model_cause(),
           hek_model_retries_left());
-    CHECK(phase_start[7] == x + 4 && want.timeout_slot == x + 4 && want.data_slot < 0,
+    CHECK(phase_start[7] == x + 2 && want.timeout_slot == x + 2 && want.data_slot < 0,
           "gate timeout: at m_c + %lld, our count m_c + %lld, bad symbol m_c + %lld",
-          phase_start[7] - mc, want.timeout_slot - mc, x - mc);
+          phase_start[7] - mc, want.timeout_slot - mc, x - 2 - mc);
   }
 
   /* a bound that runs out after the timeout fell due still enters DATA */
@@ -2840,8 +3130,12 @@ int main(void) {
   test_step();
   test_irq();
   test_strobe_loss();
+  test_quiet_timeout_zero();
   test_spacing();
   test_backoff();
+  test_slot_start_writes();
+  test_backoff_seed();
+  test_backoff_unit();
   test_backoff_violation();
   test_startup(1);
   test_startup(0);
@@ -2849,6 +3143,7 @@ int main(void) {
   test_cut_load();
   test_lms_slots();
   test_equalizer_start();
+  test_readback_entry();
   test_link();
   test_timing_loop(1);
   test_timing_loop(0);
