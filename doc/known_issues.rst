@@ -99,15 +99,14 @@ Weaknesses
   every ``link``, ``link2``, start-order and sweep test now checks at both ends.
   Over the same tests the slave had 24.2 to 30.4 dB, and no end's gate ran out.
   Each figure comes from one seed.
-- The specification leaves open the cycle in which a symbol is judged against
-  ``DATA_THR``, ``GATE_THR`` and ``GATE_WINDOWS`` (between the phase-1 strobe of its
-  pair and the start of slot m + 2), so a test cannot time a write to a given
-  symbol inside that stretch. A write of ``DATA_THR`` that
-  completed in slot cycle 3 of slot w made symbol w - 1 bad in the RTL, while the
-  model judges a symbol when its pair closes and starts with symbol w, so the two
-  took a CONVERGE timeout one slot apart. The top-level tests therefore make bad
-  symbols from the line, and the model's own checks write the thresholds in slot
-  cycle 0.
+- The specification leaves open the cycle of slot m + 2 in which symbol m is
+  judged against ``DATA_THR``, ``GATE_THR``, ``GATE_WINDOWS``, ``LOSS_THR`` and
+  ``ACT_MIN``, so a test cannot time a write to a given symbol inside that slot.
+  The model judges in the last cycle of the slot, while the RTL compares all but
+  ``GATE_WINDOWS`` a few cycles into it, so a write inside the slot can make the
+  two differ by one symbol. The top-level tests therefore make bad symbols from
+  the line, and the model's own checks, which write the thresholds in slot cycle
+  0, follow the model's choice.
 - In the phase sweep the slave's figure over its first 2,000 DATA symbols is the
   same at every point of one cable and offset, because the sweep delays only the
   slave-to-master path and the slave enters DATA before the master. The sweep
@@ -212,16 +211,18 @@ Weaknesses
 - In slave mode a pair cut short by an extra strobe reaches the timing loop about
   four cycles later than usual, so its step could go out one slot late. This comes
   only after a spacing violation, which ends the attempt, and no test reaches it.
-- An EC_FREEZE or gear write that completes in slot cycle 7 or 8 takes effect one
-  update later than the cycle after the write, because the lane command is built
-  a cycle ahead. ``probe_init`` and ``tail_freeze`` therefore time their
-  EC_FREEZE writes to complete in slot cycle 3.
-- In slave mode with the timing loop running, bursts of manual steps written in
-  slot cycles 8 and 9 of CONVERGE made the model and the block issue their steps
-  in a different order (c1000 at +100 ppm, seed 41, first at cycle 687,233, on the
-  block before the echo tail). Which of the two departs from the specification
-  was not worked out. ``tail_exact`` holds the loop with TIMING_FREEZE during its
-  bursts, so it does not meet the case.
+- The testbench compares the phase-step stream on its directions alone, so a step
+  issued a slot early or late passes unless it changes the order of manual and loop
+  steps.
+- The write rules around slot starts and CONVERGE entry are checked on the model
+  alone (``make model-test``): HEK_STEP in slot cycles 0 to 2 and 8 and 9,
+  HEK_BACKOFF in the three cycles before a slot start, ``UNIT`` changed during
+  BACKOFF, EC_FREEZE in slot cycles 6 to 8, FFE_FREEZE and DFE_FREEZE in a strobe
+  cycle, a QUIET timeout of 0 after an entry between slots, and DFE readback
+  requested from m_c - 12 to m_c + 1. Against the RTL, ``step_in_lms`` and
+  ``tail_exact`` write HEK_STEP in slot cycles 8 and 9, and ``slots``,
+  ``strobe_glitch`` and ``strobe_loss`` write HEK_BACKOFF at random cycles before
+  a failure, without aiming at the two cycles before a slot start.
 - No test makes two 9-cycle slots in a row. A slot is 9 cycles long when a phase
   step moves a strobe across a clock edge, which a step of 1/64 symbol does once
   in six or seven steps, and at most one step is issued per slot.
