@@ -1020,7 +1020,7 @@ at 100 ppm a window that closed a 1,024-symbol hold picked the weaker phase, aft
 which the master's equalizer never converged (slicer SNR near 9 dB). The window
 therefore closes a hold of 8,192 symbols. The slave has heard the master for
 7,936 - 2d symbols when the window opens (d the one-way delay, 7,856 on 1,000 m),
-and with the default loop gains its phase moved by at most 0.11 symbol in the
+and with the default loop gains its phase moved by at most 0.09 symbol in the
 8,192 symbols after the window in the double-precision twin (see Timing recovery).
 It is 256 pairs because 64 pairs picked the wrong phase on some seeds of the 1,000 m cable in the double-precision twin. The master's FFE and DFE
 gears count from m_c + 7,168 (see Gears), so that the master adapts with the same
@@ -1078,10 +1078,13 @@ m - m_c = 256, the switch after 1,024 symbols below ``GATE_THR`` and the tap of
 -3/32 were chosen in the double-precision twin. Over 128 runs (the 1,000 m cable on
 five channel seeds at eight far-end phases, and the short, tail and 300 m cables on
 two seeds at four phases, all at +100 and -100 ppm) every run reached DATA with no
-symbol error and at least 24.7 dB over its first 2,000 DATA symbols, half of them
-within 5,300 symbols of m_c and the slowest after 44,006 (``make twin-timing`` runs
-part of this grid). Without the acquisition gain, 6 of the 12 runs of the 1,000 m
-cable at -100 ppm in a 32-run part of the grid never reached DATA.
+symbol error and at least 24.8 dB over its first 2,000 DATA symbols. Half of them
+entered DATA within 5,300 symbols of m_c and nine in ten within 13,700, but the
+slowest took 49,554, just past the CONVERGE timeout of 49,152 (the tail cable on
+seed 1 at far-end phase 0.75 and -100 ppm), so such a slave needs a retry.
+``make twin-timing`` runs part of this grid. Without the acquisition gain, 14 of
+the same 128 runs failed, 11 of them on the 1,000 m cable at -100 ppm, where the
+phase ran away.
 
 In slave mode the FFE and DFE skip every update driven by err[k] with
 k - m_c < 1,024 (8,192 in master mode, above), and the gear ages count from m_c.
@@ -1263,7 +1266,7 @@ the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
      - 65,536 > 37,117
    * - ``KP_SHIFT`` = 3 and ``KI_SHIFT`` = 13
      - the slave acquires within the CONVERGE timeout, and its phase moves by at most
-       0.11 symbol in the 8,192 symbols after the master's phase window, which opens
+       0.09 symbol in the 8,192 symbols after the master's phase window, which opens
        7,936 - 2d symbols after the master's first CONVERGE symbol reaches it. Both
        were measured in the double-precision twin on the 1,000 m cable at +100 and
        -100 ppm (80 runs) for these gains only
@@ -1284,7 +1287,7 @@ the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
      - a slave whose symbols are good from the end of its equalizer hold enters DATA
        within 60,000 symbols of its probe end (slot 32,863) even when its MSE gate
        runs out. The symbols are good only once the timing loop has acquired, which
-       took up to 44,006 symbols after m_c in the twin (see Timing recovery), and the
+       took up to 49,554 symbols after m_c in the twin (see Timing recovery), and the
        gate then passes at its next window end, because the loop tracks only after
        1,024 symbols below ``GATE_THR``
      - 36,896 <= 60,000
