@@ -1265,11 +1265,11 @@ the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
        probe and the slave's own quiet window
      - 65,536 > 37,117
    * - ``KP_SHIFT`` = 3 and ``KI_SHIFT`` = 13
-     - the slave acquires within the CONVERGE timeout, and its phase moves by at most
+     - the slave acquired within the CONVERGE timeout in 127 of the 128 twin runs of
+       Timing recovery, and on the 1,000 m cable (80 runs) its phase moved by at most
        0.09 symbol in the 8,192 symbols after the master's phase window, which opens
-       7,936 - 2d symbols after the master's first CONVERGE symbol reaches it. Both
-       were measured in the double-precision twin on the 1,000 m cable at +100 and
-       -100 ppm (80 runs) for these gains only
+       7,936 - 2d symbols after the master's first CONVERGE symbol reaches it. Other
+       gains were not measured with the acquisition gain
      - 3 = 3, 13 = 13
    * - ``FFE_MAIN`` >= 2 in slave mode
      - the slave's FFE has its fixed tap f[``FFE_MAIN`` - 2], without which the loop
