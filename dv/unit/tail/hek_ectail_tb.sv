@@ -7,9 +7,9 @@
 // and 2. C_0 and C_1 change in cycles 8 and 9 of the sum pass, loaded_i pulses in cycle 7 of an
 // uncut load pass, res[n][0] comes after cycle 3 of slot n and res[n][1] in cycles 0 to 2 of slot
 // n + 1, and the FFE's sum of a valid request comes in the next cycle and holds until the next
-// request. gain_o must show k_p from the first cycle of the slot after the one that set it, and
-// start_o t_0[n] >>> 8 in cycle 0 and t_1[n] >>> 8 in cycle 1 of filter slot n, where hek_lanes
-// starts its accumulators.
+// request or CONVERGE. gain_o must show k_p from the first cycle of the slot after the one that
+// set it, and start_o t_0[n] >>> 8 in cycle 0 and t_1[n] >>> 8 in cycle 1 of filter slot n, where
+// hek_lanes starts its accumulators.
 `timescale 1ns / 1ps
 
 module hek_ectail_tb;
@@ -119,6 +119,7 @@ module hek_ectail_tb;
     int cut_at;
     int cut_length;
     int reset_at;
+    int start_at;
     end_mode_e ending;
     bit reenter_quiet;
   } attempt_t;
@@ -162,11 +163,27 @@ module hek_ectail_tb;
   int failed = 0;
   longint cycle_count = 0;
 
-  // the FFE's sum of a valid request, from the next cycle until the next request
+  // The FFE's sum of a valid request, from the next cycle until the next request. Its product
+  // register has no reset and takes the FFE's own products in CONVERGE and DATA, so there
+  // and through a reset it holds any value.
+  function automatic logic signed [MulSumWidth-1:0] ffe_sum();
+    logic [MulSumWidth-1:0] value;
+    value = MulSumWidth'($urandom);
+    // Half the values are near full scale with bits 16 to 13 at 0111 or 1000, which the
+    // tail's product steps would shift to the top of their adder.
+    if ($urandom_range(1) == 0) begin
+      value[MulSumWidth-2:MulSumWidth-4] = {3{!value[MulSumWidth-1]}};
+      value[16:13] = value[MulSumWidth-1] ? 4'b1000 : 4'b0111;
+    end
+    return $signed(value);
+  endfunction
+
   always @(posedge clk) begin
     if (mul_req.valid) begin
       mul_sum <= MulSumWidth'(longint'(mul_req.a1) * longint'(mul_req.b1)
                               + longint'(mul_req.a0) * longint'(mul_req.b0));
+    end else if (!rst_n || ctl.phase inside {PhConverge, PhData}) begin
+      mul_sum <= ffe_sum();
     end
   end
 
@@ -253,7 +270,8 @@ module hek_ectail_tb;
   // ---------------------------------------------------------------------------------------------
   // reference state
 
-  // settings taken at QUIET entry
+  // Settings taken at QUIET entry, which the model uses from the next attempt start. The
+  // slot in which START takes effect still runs with the settings of its own attempt.
   int model_latency = 1;
   int model_pole = 0;
   bit model_on = 1'b0;
@@ -261,6 +279,11 @@ module hek_ectail_tb;
   bit model_role = 1'b0;
   longint model_warm = 0;
   int ctl_latency = 1;
+  int taken_latency = 1;
+  int taken_pole = 0;
+  bit taken_on = 1'b0;
+  logic [14:0] taken_seed = '0;
+  longint taken_warm = 0;
 
   bit attempt_on = 1'b0;
   longint unit = 0;
@@ -373,6 +396,8 @@ module hek_ectail_tb;
   int count_pole_loaded[16];
   int count_seed_zero = 0;
   int count_old_gain_at_start = 0;
+  int count_start_in_window = 0;
+  int count_stale_products = 0;
 
   `define CHECK(cond, message) \
     if (cond) begin \
@@ -518,6 +543,11 @@ module hek_ectail_tb;
 
     // attempt start
     if (attempt_start) begin
+      model_on = taken_on;
+      model_pole = taken_pole;
+      model_seed = taken_seed;
+      model_latency = taken_latency;
+      model_warm = taken_warm;
       gain_k = '{0, 0};
       state = '{0, 0};
       carry = '{0, 0};
@@ -583,6 +613,10 @@ module hek_ectail_tb;
       end
       state_valid = 1'b1;
       count_state_first++;
+    end else if (cur_index == latency + StateSlot && (mul_sum >= 2 ** 16 || mul_sum < -(2 ** 16)))
+    begin
+      // the tail off, with a large sum left in the FFE
+      count_stale_products++;
     end else if (state_valid && cur_index > latency + StateSlot) begin
       for (int phase = 0; phase < 2; phase++) begin
         moved = decay(carry[phase], model_pole)
@@ -801,15 +835,16 @@ module hek_ectail_tb;
     end
     quiet_was = quiet_entry;
     if (quiet_entry) begin
-      model_on = cfg.tail_en;
-      model_pole = int'(cfg.tail_pole);
-      model_seed = cfg.pn_seed;
-      model_latency = int'(cfg.conv_latency);
+      taken_on = cfg.tail_en;
+      taken_pole = int'(cfg.tail_pole);
+      taken_seed = cfg.pn_seed;
+      taken_latency = int'(cfg.conv_latency);
+      taken_warm = warm_unit(taken_seed, taken_pole);
       model_role = cfg.role;
-      model_warm = warm_unit(model_seed, model_pole);
-      ctl_latency = model_latency;
+      ctl_latency = taken_latency;
       restart_pairing = 1'b1;
-      if (model_seed == '0) count_seed_zero++;
+      if (taken_seed == '0) count_seed_zero++;
+      if (cur_window) count_start_in_window++;
     end
 
     // EC_FREEZE and TAIL_STEP around slot cycle 3
@@ -1158,8 +1193,9 @@ module hek_ectail_tb;
         run_slot(phase, length, 1'b0, jumped ? index : -1, 1 + draw(length - 2));
         return;
       end
-      if (a.ending == EndRetrain && index == last - 1) begin
-        // START in DATA: QUIET at the next slot start, the settings of the next attempt taken
+      if ((a.ending == EndRetrain && index == last - 1)
+          || (a.start_at >= 0 && index - a.latency == a.start_at)) begin
+        // START: QUIET at the next slot start, the settings of the next attempt taken
         load_settings(next_attempt);
         run_slot(phase, length, 1'b1, jumped ? index : -1);
         entered = 1'b1;
@@ -1251,6 +1287,7 @@ module hek_ectail_tb;
     a.cut_at = -1;
     a.cut_length = 9;
     a.reset_at = -1;
+    a.start_at = -1;
     a.ending = EndStop;
     a.reenter_quiet = 1'b0;
     return a;
@@ -1262,6 +1299,7 @@ module hek_ectail_tb;
 
   initial begin
     attempt_t a;
+    int starts[14];
     int poles[16];
     logic [14:0] seeds[$];
     bit entered;
@@ -1310,6 +1348,11 @@ module hek_ectail_tb;
       poles[other] = held;
     end
     seeds = '{15'h0000, 15'h0089, 15'h4000, 15'h7FFF, 15'h0001};
+
+    // the first attempt out of reset with the tail off, on the FFE's sum as reset left it
+    a = default_attempt();
+    a.enable = 1'b0;
+    plan.push_back(a);
 
     // the whole window once
     a = default_attempt();
@@ -1402,6 +1445,37 @@ module hek_ectail_tb;
     a.data_slots = 2000;
     plan.push_back(a);
 
+    // START at the end of each slot that runs a step of the tail, from slot L + 96 to the first
+    // filter slot, each attempt followed by a whole one, with the tail on and off. The -1 is a
+    // slot drawn from the window.
+    starts = '{WindowFirst - 1, WindowFirst, WindowFirst + 1, -1, WindowLast, WindowLast + 1,
+               SumSlot, LoadSlot, GainSlot, GainSlot + 1, StateSlot, StateSlot + 1,
+               StateSlot + 2, FilterSlot};
+    foreach (starts[number]) begin
+      a = default_attempt();
+      a.enable = number % 3 != 2;
+      a.start_at = starts[number] >= 0 ? starts[number] : WindowFirst + 2 + draw(a.window - 1);
+      plan.push_back(a);
+      a = default_attempt();
+      a.enable = number % 2 == 0;
+      plan.push_back(a);
+    end
+
+    // A cut in each product slot, after the middle product of its phase. The tail is off
+    // after the FFE's sum of the last DATA, then on with P_p at its limit.
+    for (int number = 0; number < 4; number++) begin
+      a = default_attempt();
+      a.enable = number >= 2;
+      if (a.enable) begin
+        a.samples = SampleFull;
+        a.window = 8000 + draw(500);
+      end
+      a.cut_at = StateSlot + number % 2;
+      a.cut_length = number % 2 == 0 ? 8 : 3;
+      plan.push_back(a);
+      plan.push_back(default_attempt());
+    end
+
     // a reset while the warm start runs in QUIET, then an attempt
     entered = 1'b0;
     foreach (plan[number]) begin
@@ -1440,6 +1514,8 @@ module hek_ectail_tb;
              count_gain_saturated_at_load, count_state_saturated, count_unit_saturated);
     $display("tail: gain undefined after a cut %0d, old gain in cycle 0 of slot 0 %0d, seed 0 %0d",
              count_undefined, count_old_gain_at_start, count_seed_zero);
+    $display("tail: START after a window slot %0d, products with the tail off on a large FFE sum %0d",
+             count_start_in_window, count_stale_products);
 
     // what the run must have reached
     for (int pole = 0; pole < 16; pole++) begin
@@ -1463,6 +1539,9 @@ module hek_ectail_tb;
     `CHECK(count_state_saturated > 0 && count_unit_saturated > 0, ("t_p or u not saturated"))
     `CHECK(count_undefined > 0 && count_seed_zero > 0, ("no cut gain slot or no seed 0"))
     `CHECK(checks_window > 1000 && checks_start > 5000, ("too few window or start checks"))
+    `CHECK(count_start_in_window >= 4, ("START after %0d window slots only", count_start_in_window))
+    `CHECK(count_stale_products >= 2, ("the tail off met a large FFE sum %0d times only",
+           count_stale_products))
 
     $display("tail: %0d passed, %0d failed, %0d cycles", passed, failed, cycle_count);
     if (failed > 0) $fatal(1, "tail unit test failed");
