@@ -627,16 +627,31 @@ module hek_ectail
   assign gain_o.k1 = TailGainWidth'(gain_q[1] >>> GainReadShift);
 
   // assertions
+`ifndef SYNTHESIS
+  // With TAIL_EN clear the product steps run on whatever the FFE's sum holds, and of the
+  // adder's results only u is kept. A cut product slot ends the attempt, so t_p is in range
+  // while the attempt runs, or with the tail on.
+  logic kept;
+  logic attempt_running;
+
+  assign kept = tail_en_q || op == OpUnit;
+  assign attempt_running = ctl_i.phase inside {
+      PhProbe, PhCorrelate, PhLoad, PhHold, PhConverge, PhData
+  };
+`endif
+
   // the loan never meets the equalizer, which only runs in CONVERGE and DATA
   `HEK_ASSERT(a_loan_phase, mul_req_o.valid |-> !(ctl_i.phase inside {PhConverge, PhData}))
-  // the warm start is over before u is first formed from a slot, and no slot op meets it
+  // The warm start is over before u is first formed from a slot, no state step meets it, and
+  // its forward steps have the adder. A START after a window slot leaves the correlation flag
+  // up in cycle 0 of the first QUIET slot, where only a backward step runs.
   `HEK_ASSERT(a_warm_in_time, unit_live_q && cycle == Cycle4 |-> !warm_q)
-  `HEK_ASSERT(a_warm_alone, warm_q |-> state_q == TailWait && !tail_ctl_i.correlate)
+  `HEK_ASSERT(a_warm_alone, warm_q |-> state_q == TailWait && (!warm_forward || op == OpUnit))
   // residuals of the pair before the slot are in before its LMS decision
   `HEK_ASSERT(a_error_in_time,
               resid_i.valid && live && ctl_i.phase inside {PhConverge, PhData} |-> cycle != Cycle3)
   // t_p and the decays stay within 28 bits
-  `HEK_ASSERT(a_decay_fits, decay |-> AluWidth'(decay_in) == base)
+  `HEK_ASSERT(a_decay_fits, decay && kept |-> AluWidth'(decay_in) == base)
 
   // The adder is wide enough to be exact before it saturates.
 `ifndef SYNTHESIS
@@ -656,7 +671,7 @@ module hek_ectail
     end
   end
 `endif
-  `HEK_ASSERT(a_sum_exact, op != OpNone |-> longint'(sum) == exact)
+  `HEK_ASSERT(a_sum_exact, op != OpNone && kept |-> longint'(sum) == exact)
   // saturation lands on the limit on the side of the exact value
   `HEK_ASSERT(a_unit_sat_high, op == OpUnit && exact > 64'sd8388607 |=> unit_q == 24'sh7FFFFF)
   `HEK_ASSERT(a_unit_sat_low, op == OpUnit && exact < -64'sd8388608 |=> unit_q == 24'sh800000)
@@ -699,12 +714,13 @@ module hek_ectail
   `HEK_ASSERT(a_gain_step0, sigma_q[0][1] |-> gain_step_exact[0])
   `HEK_ASSERT(a_gain_step1, sigma_q[1][1] |-> gain_step_exact[1])
   // from the product on t_p is a 28-bit value in its 32-bit register
-  `HEK_ASSERT(a_state_range, live |-> $signed(wide_q[0][TailSumWidth-1:TailStateWidth-1])
+  `HEK_ASSERT(a_state_range, live && (tail_en_q || attempt_running)
+                             |-> $signed(wide_q[0][TailSumWidth-1:TailStateWidth-1])
                              inside {-1, 0} && $signed(wide_q[1][TailSumWidth-1:TailStateWidth-1])
                              inside {-1, 0})
   `HEK_ASSERT_KNOWN(a_loan_known, mul_req_o.valid)
   `HEK_ASSERT_KNOWN(a_gain_known, gain_o)
-  `HEK_ASSERT_KNOWN(a_start_known, live ? start_o : '0)
+  `HEK_ASSERT_KNOWN(a_start_known, live && (tail_en_q || attempt_running) ? start_o : '0)
   `HEK_COVER(c_unit_saturated, op == OpUnit && clamp(sum, TailUnitWidth) != sum)
   `HEK_COVER(c_gain_step, uncut && live && sigma_q[0][1])
   `HEK_COVER(c_cut_lms_slot, slot_end && !uncut && live && sigma_q[0][1])
