@@ -298,6 +298,8 @@ void hek_chan_config(const char *key, double value) {
     chan.ppm = value;
   } else if (strcmp(key, "noise_db") == 0) {
     chan.noise_db = value;
+  } else if (strcmp(key, "noise_lsb") == 0) {
+    chan.noise_db = value > 0.0 ? 10.0 * log10(value * value / chan.ref_power) : NOISE_OFF_DB;
   } else if (strcmp(key, "adc_offset") == 0) {
     chan.adc_offset = value;
   } else if (strcmp(key, "far_start") == 0) {

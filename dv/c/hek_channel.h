@@ -65,6 +65,8 @@ int hek_chan_init(const char *table_path, int seed);
  * Named settings (an unknown key prints a message and aborts):
  *   ppm           far-end clock offset against ours, in ppm (0)
  *   noise_db      noise power against ref_power, in dB (-60)
+ *   noise_lsb     noise rms in ADC LSB, kept as the equivalent noise_db; 0 or
+ *                 less turns the noise off
  *   adc_offset    ADC offset in LSB, may be fractional (0)
  *   far_start     first far-end launch time in our symbols, -1 never (-1)
  *   far_stop      end of far-end transmission in our symbols, -1 never (-1)
