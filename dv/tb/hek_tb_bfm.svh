@@ -13,18 +13,24 @@ typedef enum int {
   GlitchNone,
   GlitchMissing,
   GlitchExtra,
-  GlitchEarly
+  GlitchEarly,
+  GlitchExtraAt
 } tb_glitch_e;
 
 bit strobes_on = 1'b1;
 tb_glitch_e glitch_request;
 int glitches_done;
+// An extra strobe at slot cycle extra_at_cycle of slot extra_at_slot, or at
+// the first cycle after it that has no strobe of the channel
+longint extra_at_slot;
+int extra_at_cycle;
 
 function automatic string glitch_name(tb_glitch_e kind);
   case (kind)
     GlitchMissing: return "missing";
     GlitchExtra: return "extra";
     GlitchEarly: return "early";
+    GlitchExtraAt: return "extra at a slot cycle";
     default: return "none";
   endcase
 endfunction

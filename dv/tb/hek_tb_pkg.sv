@@ -21,6 +21,7 @@ package hek_tb_pkg;
   import "DPI-C" function real hek_chan_echo();
   import "DPI-C" function real hek_chan_far();
   import "DPI-C" function real hek_chan_offset();
+  import "DPI-C" function real hek_chan_noise();
   import "DPI-C" function int hek_chan_far_symbol(input longint k);
   import "DPI-C" function int hek_chan_pi_steps();
   import "DPI-C" function real hek_chan_echo_tap(

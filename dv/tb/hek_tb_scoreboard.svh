@@ -53,6 +53,14 @@ int model_events[NumIrq];
 bit model_running;
 bit keep_going;
 
+// A test may also hold the block's phase steps to the model's slots, and keep
+// every step of both by slot (the direction, and the block's slot cycle)
+bit step_slot_check;
+bit step_log_on;
+int block_step_dir[longint];
+int block_step_cycle[longint];
+int model_step_dir[longint];
+
 // slot tracking from the strobes the block sees
 longint slot_now;
 longint attempt_now;
@@ -110,6 +118,10 @@ localparam real FarLeadSymbols = 0.05;
 bit far_align_pending;
 real far_phase_now;
 longint chan_instants;
+
+// A test may keep the block's phase steps from the channel for a while, so
+// that the strobes hold their spacing; the steps still count at the port.
+bit chan_steps_held;
 
 // strobe faults
 int extra_countdown;
@@ -200,7 +212,9 @@ endfunction
 
 function automatic bit items_equal(tb_stream_e stream, sb_item_t exp_item, sb_item_t got_item);
   case (stream)
-    SPhase, SDac, SStep: return exp_item.a == got_item.a;
+    SPhase, SDac: return exp_item.a == got_item.a;
+    SStep:
+    return exp_item.a == got_item.a && (!step_slot_check || exp_item.index == got_item.index);
     STxReq: return 1'b1;
     SResid, SEqIn: return exp_item.a == got_item.a && exp_item.b == got_item.b;
     SFfe, SDecision: return exp_item.b == got_item.b;
@@ -241,6 +255,7 @@ function automatic void pop_model();
         $display("TRACE cycle %0d model %s index %0d (%0d, %0d, %0d)", cycle, stream_name(
                  tb_stream_e'(s)), index, a, b, c);
       end
+      if (tb_stream_e'(s) == SStep && step_log_on) model_step_dir[index] = int'(a);
       if (tb_stream_e'(s) == SEvent) begin
         if (a >= 0 && a < longint'(NumIrq)) model_events[int'(a)]++;
       end else begin
@@ -630,7 +645,13 @@ function automatic void observe_block();
     observe(SDecision, 0, 0, longint'(pam3_value(pcs_rx_symbol)), 0);
     check_decision(pam3_value(pcs_rx_symbol));
   end
-  if (pi_step) observe(SStep, slot_now, longint'(pi_dir), 0, 0);
+  if (pi_step) begin
+    observe(SStep, slot_now, longint'(pi_dir), 0, 0);
+    if (step_log_on) begin
+      block_step_dir[slot_now] = int'(pi_dir);
+      block_step_cycle[slot_now] = slot_cycle;
+    end
+  end
   if (dut.ec_loaded) begin
     loaded_pulses++;
     loaded_attempt_slot = attempt_now;
@@ -697,7 +718,8 @@ function automatic void step_channel();
   // start values, reset or not, so the line takes nothing from it in reset.
   // Otherwise a stray DAC strobe there leaves an echo in QUIET on some seeds.
   hek_chan_cycle(int'(dac_strobe && rst_n), rst_n ? pam3_value(dac_symbol) : 0,
-                 int'(pi_step && rst_n), int'(pi_dir && rst_n), chan_strobe, chan_data);
+                 int'(pi_step && rst_n && !chan_steps_held), int'(pi_dir && rst_n), chan_strobe,
+                 chan_data);
   // instant i lies at 16 + 160 i ticks plus 5 ticks per net step
   if (chan_strobe != 0) begin
     if (far_align_pending && strobe_phase == 0 && strobes_on && glitch_request == GlitchNone &&
@@ -741,7 +763,15 @@ function automatic void step_channel();
     strobe_out = 0;
     early_suppress = 1'b0;
   end
-  if (chan_strobe != 0 && glitch_request != GlitchNone) begin
+  if (glitch_request == GlitchExtraAt && slot_valid && !pair_closed && slot_now == extra_at_slot &&
+      slot_cycle + 1 >= extra_at_cycle && strobe_out == 0) begin
+    strobe_out = 1;
+    data_out = last_adc_data;
+    truth = 1'b0;
+    glitches_done++;
+    glitch_request = GlitchNone;
+  end
+  if (chan_strobe != 0 && glitch_request != GlitchNone && glitch_request != GlitchExtraAt) begin
     case (glitch_request)
       GlitchMissing: begin
         strobe_out = 0;
