@@ -129,6 +129,7 @@ module hek_tb;
   `include "hek_tb_tests.svh"
   `include "hek_tb_corner.svh"
   `include "hek_tb_tail.svh"
+  `include "hek_tb_timing.svh"
 
   initial begin : main
     string ppm_text;

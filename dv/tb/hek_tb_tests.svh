@@ -1212,6 +1212,7 @@ task automatic run_test();
     default:
     if (is_corner_test(test_name)) run_corner_test(test_name);
     else if (is_tail_test(test_name)) run_tail_test(test_name);
+    else if (is_timing_test(test_name)) run_timing_test(test_name);
     else tb_error($sformatf("unknown test %s", test_name));
   endcase
   repeat (20) @(posedge clk);

@@ -1,0 +1,312 @@
+// Timing loop tests of the top level
+
+// A loop step due from symbol m is issued in slot cycle 2 of slot m + LoopStepDelay
+localparam int LoopStepDelay = 2;
+
+// noise of the channel as drawn, while a test asks for it
+bit noise_watch;
+real noise_energy;
+longint noise_samples;
+
+always @(posedge clk) begin : noise_monitor
+  real noise;
+  if (noise_watch && rst_n && adc_strobe) begin
+    noise = hek_chan_noise();
+    noise_energy += noise * noise;
+    noise_samples++;
+  end
+end
+
+// wait for the first cycle of the next slot, at a falling edge
+task automatic next_slot_edge();
+  longint start;
+  start = slot_now;
+  do @(negedge clk); while (slot_now == start && cycle < cycle_budget);
+endtask
+
+// 1. A slave whose far end never sends after the probe. From the first CONVERGE
+// slot the line carries the echo and noise alone, every decision is 0, and so
+// the loop has nothing to follow and must not step. No symbol is good without
+// an active window, so CONVERGE runs through the whole watch.
+localparam int SilentSymbols = 30_000;
+localparam real SilentNoiseLsb = 4.0;
+localparam logic [31:0] SilentTiming = 32'h0000_0B00;
+// AGC_BLOCKS 0, so the code stays at AGC_INIT
+localparam logic [31:0] SilentAgc = 32'h01F4_0010;
+localparam int SilentAgcCode = 16;
+
+task automatic test_loop_silent();
+  bit reached;
+  longint converge_slot;
+  longint last_slot;
+  int symbols;
+  int nonzero;
+  int steps;
+  int model_steps;
+  real noise_rms;
+  logic [31:0] value;
+  begin_test(SlaveStartupCycles + 700_000, 1'b0);
+  far_follows_link = 1'b1;
+  ctrl_write(1'b1, 1'b0, CornerLatency);
+  apb_write(addr_timing, SilentTiming);
+  apb_write(addr_agc, SilentAgc);
+  train_start();
+
+  // the stand-in's probe arms the slave, then the far end stays off for good
+  while (stand_in != StandInDone && cycle < cycle_budget) @(posedge clk);
+  tb_check(stand_in == StandInDone, "the stand-in for the master's probe did not finish");
+  far_follows_link = 1'b0;
+  wait_phase(PhConverge, SlaveStartupCycles, reached);
+  tb_check(reached, "CONVERGE not reached");
+  if (!reached) return;
+  hek_chan_config("noise_lsb", SilentNoiseLsb);
+  noise_watch = 1'b1;
+  converge_slot = slot_now;
+  step_log_on = 1'b1;
+
+  // every decision of the watch, symbol by symbol
+  symbols = 0;
+  nonzero = 0;
+  while (symbols < SilentSymbols && dut.phase == PhConverge && cycle < cycle_budget) begin
+    @(negedge clk);
+    if (dut.slicer.valid) begin
+      symbols++;
+      if (dut.slicer.d != 0) begin
+        nonzero++;
+        if (nonzero <= 5) tb_error($sformatf("decision %0d at symbol %0d of CONVERGE",
+                                             $signed(dut.slicer.d), symbols - 1));
+      end
+    end
+  end
+  tb_check(symbols == SilentSymbols, $sformatf(
+           "CONVERGE ended or the run stopped after %0d of %0d symbols", symbols, SilentSymbols));
+  if (symbols < SilentSymbols) return;
+
+  // steps due from the last symbols of the watch
+  last_slot = slot_now + LoopStepDelay + 1;
+  while (slot_now < last_slot && cycle < cycle_budget) @(negedge clk);
+  noise_watch = 1'b0;
+  steps = block_step_dir.size();
+  model_steps = model_step_dir.size();
+  noise_rms = $sqrt(noise_energy / real'(noise_samples));
+  apb_read(addr_agc_dc, value);
+  expect_status("after the watch", int'(PhConverge));
+  $display(
+      "loop_silent %s: %0d symbols from CONVERGE slot %0d, %0d nonzero decisions, %0d loop steps (model %0d), noise %0.2f LSB rms, AGC code %0d",
+      cable_name, symbols, converge_slot, nonzero, steps, model_steps, noise_rms,
+      int'(value[5:0]));
+  tb_check(nonzero == 0, $sformatf("%0d nonzero decisions", nonzero));
+  tb_check(steps == 0, $sformatf(
+           "%0d pi_step_o pulses over %0d symbols in which every decision was 0", steps,
+           symbols));
+  tb_check(int'(value[5:0]) == SilentAgcCode, $sformatf("AGC code %0d", value[5:0]));
+  tb_check(noise_rms > 0.95 * SilentNoiseLsb && noise_rms < 1.05 * SilentNoiseLsb, $sformatf(
+           "noise %0.2f LSB rms", noise_rms));
+  require_streams("loop_silent", '{SPhase, SDac, STxReq, SResid, SEqIn, SFfe, SSlicer});
+endtask
+
+// 2. A slave in CONVERGE with KP_SHIFT 0 and KI_SHIFT 0 steps from every
+// symbol. After eight slots with a step each, an extra strobe cuts slot m, the
+// attempt fails with SPACING at slot m + 1 and QUIET begins at slot m + 2, and
+// the steps due from the last symbols before the cut must still go out in
+// their slots. The channel takes no steps from slot m - 2 on, so the strobes
+// of slots m and m + 1 come at slot cycles 4 and 9 as without steps. Each round
+// puts the extra strobe at another slot cycle of slot m. At slot cycle 2 the
+// phase-0 strobe that follows closes the cut pair at slot cycle 4, and at 5 and
+// 6 the extra strobe closes it itself, the last being gaps of 5, 2, 3 and 5
+// cycles. Which way the loop steps is not steered, so each round prints the
+// directions it checked.
+localparam int CutExtraCycles[3] = '{2, 5, 6};
+// An extra strobe at slot cycle 7 leaves two cycles to the next strobe
+localparam int CutLateExtraCycles[1] = '{7};
+localparam int CutHeldSlots = 2;
+localparam int CutSettleSlots = 2000;
+localparam int CutRunSlots = 8;
+localparam logic [31:0] CutTiming = 32'h0000_0000;
+// DATA_THR 0, so no symbol is good and CONVERGE lasts
+localparam logic [31:0] CutMseThr = 32'h4000_0000;
+// steps checked before and after the slot of the cut
+localparam int CutStepsBefore = 3;
+localparam int CutQuietSlots = 3;
+// The far end's last symbols and the DC they leave must die out in IDLE, or
+// the next QUIET sees no quiet block before the stand-in's probe.
+localparam int CutIdleSlots = 400;
+
+// steps checked at the cuts by direction, later and earlier
+int cut_directions[2];
+int cuts_done;
+
+// a slot named from the slot m of the cut
+function automatic string from_cut(longint delta);
+  if (delta == 0) return "m";
+  return $sformatf("m %s %0d", delta > 0 ? "+" : "-", delta > 0 ? delta : -delta);
+endfunction
+
+task automatic cut_round(input int round, input int extra_cycle, output bit reached);
+  longint run_start;
+  longint cut_slot;
+  longint cut_start;
+  longint next_start;
+  longint offset;
+  longint slot;
+  longint strobe_seen;
+  int run;
+  int mark;
+  int phase;
+  int retries;
+  int cause;
+  int mismatches_before;
+  int directions[2];
+  string strobes;
+  string where;
+  string seen;
+
+  if (round > 0) begin
+    train_stop();
+    wait_phase(PhIdle, 200, reached);
+    tb_check(reached, "STOP did not enter IDLE");
+    if (!reached) return;
+    wait_slots(CutIdleSlots);
+  end
+  train_start();
+  wait_phase(PhConverge, SlaveStartupCycles, reached);
+  tb_check(reached, $sformatf("round %0d: CONVERGE not reached", round));
+  if (!reached) return;
+  wait_slots(CutSettleSlots);
+
+  // eight slots in a row with a loop step each
+  run = 0;
+  run_start = slot_now;
+  while (run < CutRunSlots && slot_now - run_start < 4000 && cycle < cycle_budget) begin
+    next_slot_edge();
+    if (block_step_dir.exists(slot_now - 1)) run++;
+    else run = 0;
+  end
+  reached = run == CutRunSlots;
+  tb_check(reached, $sformatf("round %0d: no %0d slots in a row with a step", round, CutRunSlots));
+  if (!reached) return;
+  tb_check(dut.phase == PhConverge, $sformatf("round %0d: CONVERGE ended before the cut", round));
+
+  // the channel's strobes settle, then the extra strobe
+  chan_steps_held = 1'b1;
+  repeat (CutHeldSlots) next_slot_edge();
+  mark = phase_log.size();
+  mismatches_before = mismatches;
+  cut_slot = slot_now;
+  cut_start = cycle - 1;
+  offset = attempt_now - slot_now;
+  extra_at_slot = cut_slot;
+  extra_at_cycle = extra_cycle;
+  glitch_request = GlitchExtraAt;
+
+  // slot cycles of the strobes of slots m and m + 1, counted from the start of m
+  strobes = "";
+  strobe_seen = last_strobe_cycle;
+  next_start = -1;
+  while (slot_now < cut_slot + 2 && cycle < cycle_budget) begin
+    @(negedge clk);
+    if (slot_now == cut_slot + 1 && next_start < 0) next_start = cycle - 1;
+    if (slot_now < cut_slot + 2 && last_strobe_cycle != strobe_seen) begin
+      if (strobes != "") strobes = {strobes, " "};
+      strobes = {strobes, $sformatf("%0d", last_strobe_cycle - cut_start)};
+      strobe_seen = last_strobe_cycle;
+    end
+  end
+  tb_check(glitch_request == GlitchNone, "the extra strobe was never applied");
+  glitch_request = GlitchNone;
+  while (slot_now < cut_slot + LoopStepDelay + CutQuietSlots + 1 && cycle < cycle_budget) begin
+    @(negedge clk);
+  end
+  repeat (4) @(negedge clk);
+  chan_steps_held = 1'b0;
+
+  // a cut slot, SPACING at the next slot start, one slot of BACKOFF, then QUIET
+  where = $sformatf("round %0d, strobes of slots m and m + 1 at cycles %s of slot m", round,
+                    strobes);
+  tb_check(next_start - cut_start < longint'(PairGapMin), $sformatf(
+           "%s: slot m lasted %0d cycles and is not cut", where, next_start - cut_start));
+  expect_phases(where, mark, '{PhBackoff, PhQuiet});
+  tb_check(entry_slot[PhBackoff] == cut_slot + offset + 1 && entry_slot[PhQuiet] == cut_slot +
+               offset + 2, $sformatf(
+           "%s: BACKOFF from slot %s, QUIET from slot %s", where,
+           from_cut(entry_slot[PhBackoff] - cut_slot - offset),
+           from_cut(entry_slot[PhQuiet] - cut_slot - offset)));
+  read_status(phase, retries, cause);
+  tb_check(cause == int'(CauseSpacing), $sformatf("%s: cause %0d", where, cause));
+
+  // the steps due from the symbols before the cut and from the cut pair itself
+  seen = "";
+  directions = '{0, 0};
+  for (longint k = cut_slot - CutStepsBefore; k <= cut_slot; k++) begin
+    slot = k + LoopStepDelay;
+    tb_check(model_step_dir.exists(slot), $sformatf(
+             "%s: the model has no step due from symbol %s, so the case is not met", where,
+             from_cut(k - cut_slot)));
+    if (!model_step_dir.exists(slot)) continue;
+    if (!block_step_dir.exists(slot)) begin
+      tb_error($sformatf("%s: no step in slot %s for symbol %s", where, from_cut(slot - cut_slot),
+                         from_cut(k - cut_slot)));
+      continue;
+    end
+    directions[block_step_dir[slot]]++;
+    seen = {seen, $sformatf(", %s: %0d", from_cut(slot - cut_slot), block_step_dir[slot])};
+    tb_check(block_step_dir[slot] == model_step_dir[slot] &&
+                 block_step_cycle[slot] == int'(DacCycle), $sformatf(
+             "%s: step in slot %s has direction %0d in slot cycle %0d, the model's direction %0d",
+             where, from_cut(slot - cut_slot), block_step_dir[slot], block_step_cycle[slot],
+             model_step_dir[slot]));
+  end
+
+  // the BACKOFF and QUIET pairs run no loop, so no later step is due
+  for (slot = cut_slot + LoopStepDelay + 1; slot <= cut_slot + LoopStepDelay + CutQuietSlots;
+       slot++) begin
+    if (block_step_dir.exists(slot)) begin
+      seen = {seen, $sformatf(", %s: %0d", from_cut(slot - cut_slot), block_step_dir[slot])};
+      tb_error($sformatf("%s: a step in slot %s, due from no CONVERGE symbol", where,
+                         from_cut(slot - cut_slot)));
+    end
+  end
+  $display("%s %s %0.1f ppm: %s, steps by slot and direction%s, %0d mismatches", test_name,
+           cable_name, ppm, where, seen, mismatches - mismatches_before);
+  cut_directions[0] += directions[0];
+  cut_directions[1] += directions[1];
+  cuts_done++;
+endtask
+
+task automatic test_loop_cut(input bit late);
+  bit reached;
+  int extra_cycles[$];
+  if (late) foreach (CutLateExtraCycles[i]) extra_cycles.push_back(CutLateExtraCycles[i]);
+  else foreach (CutExtraCycles[i]) extra_cycles.push_back(CutExtraCycles[i]);
+  corner_begin(extra_cycles.size() * (SlaveStartupCycles + 100_000), 1'b1);
+  apb_write(addr_mse_thr, CutMseThr);
+  apb_write(addr_timing, CutTiming);
+  step_slot_check = 1'b1;
+  step_log_on = 1'b1;
+  foreach (extra_cycles[round]) begin
+    cut_round(round, extra_cycles[round], reached);
+    if (!reached) return;
+  end
+  $display("%s %s %0.1f ppm: %0d cuts, steps checked later/earlier %0d/%0d, %0d steps compared with the model",
+           test_name, cable_name, ppm, cuts_done, cut_directions[0], cut_directions[1],
+           matched[SStep]);
+  tb_check(cuts_done == extra_cycles.size(), $sformatf("%0d of %0d cuts", cuts_done,
+                                                      extra_cycles.size()));
+  require_streams(test_name, '{SPhase, SDac, STxReq, SResid, SEqIn, SSlicer, SStep});
+endtask
+
+function automatic bit is_timing_test(string name);
+  case (name)
+    "loop_silent", "loop_cut", "loop_cut_late": return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+task automatic run_timing_test(string name);
+  case (name)
+    "loop_silent": test_loop_silent();
+    "loop_cut": test_loop_cut(1'b0);
+    "loop_cut_late": test_loop_cut(1'b1);
+    default: tb_error($sformatf("unknown timing test %s", name));
+  endcase
+endtask
