@@ -493,9 +493,150 @@ task automatic test_tail_step();
   require_streams("tail_step", '{SPhase, SDac, SResid});
 endtask
 
+// 5. START taking effect at slot starts inside the correlation window, master
+// mode with every register at reset and the block's assertions on. The first
+// QUIET slot still runs the correlation pass of the last pair while the tail
+// begins its warm start. Each START is followed by an attempt that is compared
+// through the load, with k_p read at the load and EC taps read back in the
+// first filter slots. The positions are L + 98, whose QUIET slot runs the pass
+// of the window's first pair, L + 99, a slot of the middle half of CORRELATE
+// drawn from the seed, the last CORRELATE slot, and L + 32864, whose QUIET slot
+// runs the pass of the window's last pair.
+localparam int StartTapReads = 4;
+
+// START written so that it completes in slot cycle 4 of the slot before
+task automatic start_at_slot(input longint slot, output bit reached);
+  int saved_gap;
+  do @(negedge clk);
+  while ((attempt_now != slot - 1 || slot_cycle != 1 || apb_busy) && attempt_now < slot &&
+         cycle < cycle_budget);
+  reached = attempt_now == slot - 1 && slot_cycle == 1;
+  tb_check(reached, $sformatf("slot %0d of the attempt passed before START could be written",
+                              slot - 1));
+  if (!reached) return;
+  saved_gap = apb_max_gap;
+  apb_max_gap = 0;
+  train_start();
+  apb_max_gap = saved_gap;
+endtask
+
+task automatic test_start_in_correlate();
+  bit reached;
+  int gain[2];
+  int exact_before;
+  longint positions[$];
+  longint filter_slot;
+  hek_phase_e interrupted;
+  begin_test(11 * StartupCycles, 1'b0);
+  positions = '{
+      longint'(CornerLatency + CorrFirstPair + 1),
+      longint'(CornerLatency + CorrFirstPair + 2),
+      longint'(rng_range(LeadInSlots + PnPeriod / 4, LeadInSlots + 3 * PnPeriod / 4)),
+      longint'(LeadInSlots + PnPeriod - 1),
+      longint'(CornerLatency + SumPassSlot - 1)
+  };
+  filter_slot = longint'(CornerLatency + FilterFirstSlot);
+  train_start();
+  foreach (positions[i]) begin
+    // the attempt that START cuts short
+    wait_phase(PhProbe, 20_000, reached);
+    tb_check(reached, "PROBE not reached");
+    if (!reached) return;
+    start_at_slot(positions[i], reached);
+    if (!reached) return;
+    interrupted = hek_phase_e'(dut.phase);
+    wait_phase(PhQuiet, 40, reached);
+    tb_check(reached, $sformatf("START at slot %0d did not enter QUIET", positions[i]));
+    if (!reached) return;
+    repeat (2) @(negedge clk);
+    tb_check(entry_slot[PhQuiet] == positions[i], $sformatf(
+             "START written for slot %0d took effect at slot %0d", positions[i],
+             entry_slot[PhQuiet]));
+
+    // the next attempt, through the load and into the filter slots
+    exact_before = tail_gain_exact[PhLoad];
+    wait_tail_loaded(CornerLatency, reached);
+    if (!reached) return;
+    read_tail_gain(gain);
+    tail_truth_report(CornerLatency, gain);
+    while (attempt_slot < filter_slot + 256 && dut.phase == PhLoad && cycle < cycle_budget) begin
+      @(posedge clk);
+    end
+    tb_check(dut.phase == PhLoad, "LOAD ended before the first filter slots were compared");
+    for (int j = 0; j < StartTapReads; j++) begin
+      readback_one(0, rng_range(0, NumEcTaps - 1), 32, 20, $sformatf("after START at slot %0d",
+                                                                     positions[i]));
+    end
+    read_tail_gain(gain);
+    tb_check(tail_gain_exact[PhLoad] - exact_before >= 2, $sformatf(
+             "after START at slot %0d: fewer than two reads of k_p exact in LOAD", positions[i]));
+    $display(
+        "start_in_correlate %s: START in phase %0d at slot %0d, the next attempt compared to slot %0d with k %0d %0d (Q7.8)",
+        cable_name, interrupted, positions[i], attempt_slot, gain[0], gain[1]);
+    if (i + 1 < positions.size()) train_start();
+  end
+  tb_check(readbacks_done == StartTapReads * positions.size(), $sformatf(
+           "%0d EC readbacks", readbacks_done));
+  require_streams("start_in_correlate", '{SPhase, SDac, SResid});
+endtask
+
+// 6. TAIL_EN clear, with a pole and step other than the reset ones, in the first
+// attempt after reset from the random initial state of the seed. HEK_TAIL_GAIN
+// must read 0 in LOAD and CONVERGE, and the taps and the echo estimate must
+// follow the model, through the load, the product steps of slot L + 32870 and
+// CONVERGE.
+localparam int TailOffPole = 9;
+localparam int TailOffStep = 12;
+localparam int TailOffTapReads = 6;
+
+task automatic test_tail_off_first();
+  bit reached;
+  int gain[2];
+  int zero_reads;
+  logic [31:0] value;
+  logic [31:0] written;
+  corner_begin(StartupCycles + 300_000, 1'b0);
+  written = tail_value(1'b0, TailOffPole, TailOffStep);
+  apb_write(addr_tail, written);
+  apb_read(addr_tail, value);
+  tb_check(value == written, $sformatf("HEK_TAIL reads 0x%08x after 0x%08x", value, written));
+  train_start();
+  zero_reads = 0;
+  wait_tail_loaded(CornerLatency, reached);
+  if (!reached) return;
+  for (int i = 0; i < 2; i++) begin
+    read_tail_gain(gain);
+    if (gain[0] == 0 && gain[1] == 0) zero_reads++;
+  end
+  while (attempt_slot < longint'(CornerLatency + FilterFirstSlot + 256) && dut.phase == PhLoad &&
+         cycle < cycle_budget) @(posedge clk);
+  tb_check(dut.phase == PhLoad, "LOAD ended before the first filter slots were compared");
+  for (int j = 0; j < TailOffTapReads; j++) begin
+    readback_one(0, rng_range(0, NumEcTaps - 1), 32, 20, "LOAD with TAIL_EN clear");
+  end
+  read_tail_gain(gain);
+  if (gain[0] == 0 && gain[1] == 0) zero_reads++;
+  wait_phase(PhConverge, 400_000, reached);
+  tb_check(reached, "CONVERGE not reached");
+  if (!reached) return;
+  wait_slots(2000);
+  read_tail_gain(gain);
+  if (gain[0] == 0 && gain[1] == 0) zero_reads++;
+  $display(
+      "tail_off_first %s: TAIL_EN clear, pole %0d step %0d, %0d of 4 reads of HEK_TAIL_GAIN 0, exact reads in LOAD/CONVERGE %0d/%0d, %0d residuals compared",
+      cable_name, TailOffPole, TailOffStep, zero_reads, tail_gain_exact[PhLoad],
+      tail_gain_exact[PhConverge], matched[SResid]);
+  tb_check(zero_reads == 4, "HEK_TAIL_GAIN did not read 0 with TAIL_EN clear");
+  tb_check(tail_gain_exact[PhLoad] >= 3 && tail_gain_exact[PhConverge] >= 1,
+           "too few reads of k_p exact against the model");
+  tb_check(readbacks_done == TailOffTapReads, $sformatf("%0d EC readbacks", readbacks_done));
+  require_streams("tail_off_first", '{SPhase, SDac, SResid, SEqIn, SSlicer});
+endtask
+
 function automatic bit is_tail_test(string name);
   case (name)
-    "tail_exact", "tail_freeze", "tail_reset", "tail_step": return 1'b1;
+    "tail_exact", "tail_freeze", "tail_reset", "tail_step", "start_in_correlate", "tail_off_first":
+    return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -506,6 +647,8 @@ task automatic run_tail_test(string name);
     "tail_freeze": test_tail_freeze();
     "tail_reset": test_tail_reset();
     "tail_step": test_tail_step();
+    "start_in_correlate": test_start_in_correlate();
+    "tail_off_first": test_tail_off_first();
     default: tb_error($sformatf("unknown tail test %s", name));
   endcase
 endtask
