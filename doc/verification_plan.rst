@@ -423,6 +423,53 @@ the tests count these exact reads by phase.
        every read of ``HEK_TAIL_GAIN`` (every 1,024 slots) must equal bits 25 to
        10 of k_p as counted, so 19 and 31 must move k_p exactly as 18 does.
        ``HEK_TAIL`` reads back 16, 19 and 31 as written
+   * - ``start_in_correlate``
+     - a master at reset settings on c1000 and short, with START taking effect
+       at attempt slots L + 98, L + 99, a slot in the middle half of CORRELATE
+       drawn from the seed, the last CORRELATE slot and L + 32864, so that the
+       first QUIET slot runs a correlation pass while the tail's warm start
+       begins. The block's assertions must hold, and each following attempt is
+       compared through the load and 256 filter slots, with k_p read at the load
+       and four EC taps read back
+   * - ``tail_off_first``
+     - ``TAIL_EN`` clear with ``POLE`` 9 and ``TAIL_STEP`` 12 in the first attempt
+       after reset from the random initial state of the seed (four seeds on
+       c1000). ``HEK_TAIL_GAIN`` must read 0 in LOAD and CONVERGE, six EC taps are
+       read back after the load, and every residual is compared through the
+       product steps of slot L + 32870 and 2,000 slots of CONVERGE
+
+Timing loop
+-----------
+
+These tests are in ``dv/tb/hek_tb_timing.svh``. The slot offset of a loop step
+from the symbol it is due from is the constant ``LoopStepDelay`` there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``loop_silent``
+     - a slave on short with ``HEK_TIMING`` at 0x0B00 and ``AGC_BLOCKS`` 0 arms on
+       the stand-in's probe, and its far end then stays silent. From the first
+       CONVERGE slot the line carries the echo and 4 LSB rms of noise. Every
+       decision of 30,000 symbols must be 0 (slicer probe point), CONVERGE must
+       last through them, and no ``pi_step_o`` pulse may come
+   * - ``loop_cut``
+     - a slave on c1000 at +100 and -100 ppm with ``KP_SHIFT`` and ``KI_SHIFT``
+       0 and ``DATA_THR`` 0, so that CONVERGE lasts and a step falls due from
+       nearly every symbol. After eight slots with a step each, an extra strobe
+       cuts slot m, one position per round. At slot cycle 2 the phase-0 strobe
+       that follows closes the cut pair at slot cycle 4, and at slot cycles 5
+       and 6 the extra strobe closes it itself. The channel takes no steps from
+       slot m - 2 on, so the other strobes of slots m and m + 1 keep slot cycles
+       4 and 9. The attempt must fail with SPACING into one slot of BACKOFF at
+       m + 1 and QUIET at m + 2. The steps due from symbols m - 3 to m must go
+       out in slot cycle 2 of their slots and none may follow, and the slot of
+       every step is compared with the model's as well as its direction
+   * - ``loop_cut_late``
+     - the same with the extra strobe at slot cycle 7, two cycles before the
+       next strobe, a listed known failure
 
 The model's own checks in ``make model-test`` cover the tail's arithmetic with
 values worked out by hand (u on a short sequence with the rounding decay, v, the
