@@ -1020,7 +1020,7 @@ at 100 ppm a window that closed a 1,024-symbol hold picked the weaker phase, aft
 which the master's equalizer never converged (slicer SNR near 9 dB). The window
 therefore closes a hold of 8,192 symbols. The slave has heard the master for
 7,936 - 2d symbols when the window opens (d the one-way delay, 7,856 on 1,000 m),
-and with the default loop gains its phase moved by at most 0.09 symbol in the
+and with the default loop gains its phase moved by at most 0.14 symbol in the
 8,192 symbols after the window in the double-precision twin (see Timing recovery).
 It is 256 pairs because 64 pairs picked the wrong phase on some seeds of the 1,000 m cable in the double-precision twin. The master's FFE and DFE
 gears count from m_c + 7,168 (see Gears), so that the master adapts with the same
@@ -1065,7 +1065,10 @@ step earlier falls due. A loop step due from symbol m is issued in slot cycle 2 
 the first slot that starts at least 18 cycles after the phase-1 strobe of pair m.
 With slots of 9 to 11 cycles that is slot m + 3, because d[m] is made in slot m + 2.
 The step is issued in that slot whatever the phase is then. When the strobes stop
-before that slot, it is issued in the first slot after they resume. integ and pacc
+before that slot, it is issued in the first slot after they resume. Two loop steps
+can meet in one slot only after a slot was cut by an extra strobe or the strobes
+stopped. The step of the earlier symbol is then issued and the other is lost, and
+a step whose slot ends before its cycle 2 is lost. integ and pacc
 are cleared at the first CONVERGE slot, and the loop holds them while it does not
 run. With the default ``KI_SHIFT`` of 13 the integrator covers about 240 ppm.
 
@@ -1267,7 +1270,7 @@ the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
    * - ``KP_SHIFT`` = 3 and ``KI_SHIFT`` = 13
      - the slave acquired within the CONVERGE timeout in 127 of the 128 twin runs of
        Timing recovery, and on the 1,000 m cable (80 runs) its phase moved by at most
-       0.09 symbol in the 8,192 symbols after the master's phase window, which opens
+       0.14 symbol in the 8,192 symbols after the master's phase window, which opens
        7,936 - 2d symbols after the master's first CONVERGE symbol reaches it. Other
        gains were not measured with the acquisition gain
      - 3 = 3, 13 = 13
