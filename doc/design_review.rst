@@ -32,6 +32,15 @@ it. The reviewer stepped the specification's recursions by hand and with a small
 program of its own, checked the figures against the twin's rows, and read the
 register header and the reference model's register write, but no RTL.
 
+Rows M1 to M10 come from a review of the change from the Gardner detector to a
+Mueller-Mueller detector, with the slave's fixed precursor taps, by a reviewer who
+had not written it. The reviewer worked the cases through the specification and
+ran the double-precision twin on a grid of far-end phases, seeds and cables, with
+a scratch option of its own that replays a slave's recorded phase as a master's
+far end. It read the RTL's loop and decision timing but ran no RTL or model. The
+fourth column gives what the specification took, which for M1 and M2 is the
+acquisition gain.
+
 Rows E1 to E12 come from a review of the echo tail's specification by a reviewer
 who had not written it. The reviewer worked each case by number against the
 specification, with the cable tables and small programs of its own, and read no
@@ -72,17 +81,14 @@ arithmetic, and figures in the fixes name the run that measured them.
        side taps move the pulse. At +100 ppm the phase slides until the taps run
        out.
      - major
-     - The loop uses a Gardner detector on the equalizer input, which needs no
-       decisions and keeps its reference while the equalizer adapts, and in slave
-       mode the FFE and DFE hold for the first 1,024 symbols so the loop settles
-       first. On the twin (c1000, 200,000 symbols from DATA entry, the same loop
-       and hold for both detectors), Gardner made -1,281 and +1,275 net steps
-       against -1,280 and +1,280 expected at +100 and -100 ppm, with no symbol
-       error and a slicer SNR of 30.01 and 30.13 dB. Mueller-Muller held
-       +100 ppm (-1,288 steps, no error) but ran away at -100 ppm (-3,519 steps,
-       130,502 errors).
+     - In slave mode the FFE's precursor taps take no update and f[M - 2] starts at
+       -3/32, so the FFE cannot zero the first precursor and the loop locks on the
+       rising edge of the pulse. The loop starts at m - m_c = 256 and acquires as
+       row M1 gives. A Gardner detector on the equalizer input held the phase in an
+       earlier build and is kept in ``make twin-timing`` as the rejected
+       alternative.
      - ``link`` on c1000 at +100 and -100 ppm and on c300_stub at +100 ppm, and
-       ``make twin-timing`` for the detector comparison
+       ``make twin-timing``
    * - O4
      - A phase step moves the sampling of symbols already launched, so each step
        leaves an echo transient of about -32 dB that a time-invariant channel
@@ -721,6 +727,92 @@ arithmetic, and figures in the fixes name the run that measured them.
      - minor
      - The rows give the reset step 18 and the 26-bit k_p.
      - none, a text fix
+   * - M1
+     - A slave on the 1,000 m cable at -100 ppm, default settings, far-end phase
+       0.25 (seeds 1 and 2), 0.5 or 0.625 (seed 2): the loop's integrator runs to
+       its limit again and again, the phase slips by about 28 symbols in 92,000
+       symbols, and DATA never comes (about 11 dB). 4 of 21 runs at the seven
+       nonzero phases failed, where Gardner reached DATA in all.
+     - critical
+     - The loop acquires with its proportional term at ``KI_SHIFT`` and the
+       integrator on until the mse has been below ``GATE_THR`` for 1,024
+       consecutive symbols, then tracks with ``KI_SHIFT`` - ``KP_SHIFT``. In the
+       twin, with steps in slot m + 3, 128 of 128 runs (1,000 m on five seeds at
+       eight far-end phases, three other cables on two seeds at four phases, +100
+       and -100 ppm) reached DATA with no symbol error and at least 24.8 dB over
+       the first 2,000 DATA symbols, one of them 402 symbols after the CONVERGE
+       timeout. Without the acquisition gain 14 of the 128 failed.
+     - ``make twin-timing`` (six of these runs, three of them at phases that
+       failed before), ``link`` and ``link2`` on c1000 at +100 and -100 ppm
+   * - M2
+     - Master on c1000 with the slave at +100 ppm: after the master's phase window
+       (m_c + 7,936 to 8,191) the slave's phase still moved by 6.5 to 86 steps over
+       40 seeds, against 1.7 with Gardner, and in an emulation of the master 7 of
+       32 runs found no DATA.
+     - major
+     - With the acquisition gain the slave's phase moved by at most 8.9 steps
+       (0.14 symbol) after the window over 80 twin runs on c1000. The settings row
+       and the main-tap section give that figure.
+     - ``link2`` on c1000 at +100 and -100 ppm, the sweep lines ``sweep2_0`` to
+       ``sweep2_7`` at +100 and -100 ppm
+   * - M3
+     - The settings row "``KP_SHIFT`` <= 3 and ``KI_SHIFT`` >= 11" was measured with
+       Gardner. ``HEK_TIMING`` 0x0B03, which it allows, left 4 of 7 seeds on c1000
+       at +100 ppm without DATA with the Mueller-Mueller loop.
+     - major
+     - The row names the measured gains only (``KP_SHIFT`` 3, ``KI_SHIFT`` 13).
+     - ``make twin-timing`` at the defaults
+   * - M4
+     - A slave with ``FFE_MAIN`` 0 or 1 has no fixed tap f[M - 2]. 0 of 24 twin runs
+       on c1000 reached DATA (Gardner reached it with ``FFE_MAIN`` 1).
+     - major
+     - A settings row requires ``FFE_MAIN`` >= 2 for a slave.
+     - ``make model-test`` (the fixed taps for ``FFE_MAIN`` 3, 1 and 0)
+   * - M5
+     - The 60,000-symbol settings row assumes good symbols from the end of the
+       equalizer hold, which no longer holds once the loop needs thousands of
+       symbols to acquire.
+     - major
+     - The row names the acquisition and its measured length, and the gate passes
+       at the next window end once the loop tracks, because both use ``GATE_THR``.
+     - ``link`` on c1000 at +100 and -100 ppm (DATA after probe end)
+   * - M6
+     - A pair cut by an extra strobe (gaps 5 and 2, then short slots): slot cycle 2
+       of slot m + 3 can come before q[m] exists, so "issued in slot m + 3" cannot
+       be built.
+     - moderate
+     - A step due from symbol m goes out in slot cycle 2 of the first slot that
+       starts at least 18 cycles after the phase-1 strobe of pair m (slot m + 3 for
+       slots of 9 to 11 cycles). Steps that meet in one slot after a cut slot keep
+       the earlier symbol's, and a step whose slot ends before its cycle 2 is lost.
+     - ``loop_cut`` on c1000 at +100 and -100 ppm, ``make model-test``
+   * - M7
+     - The quoted figures came from an uncommitted twin, and "make twin-timing runs
+       the default settings" did not hold.
+     - moderate
+     - The twin's slave loop follows the specification by default, ``make
+       twin-timing`` holds the specified loop to DATA with no symbol error, and the
+       figures were measured again with the committed twin.
+     - ``make twin-timing``
+   * - M8
+     - "The DFE removes the postcursor" does not hold from m - m_c = 256 to 1,024,
+       when the DFE taps are still 0, and the mean of u leaves out the factor 2/3.
+     - minor
+     - The text says that the postcursor is gone once the DFE has learned b[1], and
+       gives the factor.
+     - none, a text fix
+   * - M9
+     - "``ROLE`` = 1 at m_c" disagrees with ``ROLE`` being sampled at QUIET entry.
+     - minor
+     - Slave mode is the attempt's ``ROLE``.
+     - ``make model-test`` (a ``ROLE`` write during an attempt)
+   * - M10
+     - "Issued even if a new CONVERGE begins before its slot" can no longer happen,
+       and a step due when the strobes stop had no rule.
+     - minor
+     - A due step is issued in its slot whatever the phase, or in the first slot
+       after the strobes resume.
+     - ``make model-test``
 
 The review of rows H1 to H8 also checked cases that held. The master transmits the PCS symbols
 throughout CONVERGE, and its TX does not depend on its equalizer, so the reload at
