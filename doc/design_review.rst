@@ -680,12 +680,12 @@ arithmetic, and figures in the fixes name the run that measured them.
      - none, a text fix. No simulation runs a slow pole.
    * - G4
      - The bound left out the rounding of u's own decay, which k_p carries into
-       t_p as up to |k_p| units of 2^-16 LSB per pair. Pole 5, k_p at 24 LSB, no
+       t_p as up to abs(k_p) units of 2^-16 LSB per pair. Pole 5, k_p at 24 LSB, no
        LMS, ``PN_SEED`` 0x0089: t_p leaves k_p * u by 154 units, above the stated
        128.
      - minor
      - The specification states the bound against an exactly decayed u, and
-       (3 + |k_p|) * 2^-16 / (1 - r) LSB against the block's own u.
+       (3 + abs(k_p)) * 2^-16 / (1 - r) LSB against the block's own u.
      - none, a text fix
    * - G5
      - The table of far-end losses gave 0.00 dB for c1000 10 dB below at step 18,
