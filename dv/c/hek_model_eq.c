@@ -38,6 +38,7 @@ void hek_m_eq_start(struct hek_model *m) {
   m->phase_sum[0] = 0;
   m->phase_sum[1] = 0;
   for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
+  if (m->role == 1 && main_tap >= 2) set_ffe(m, main_tap - 2, HEK_FFE_PRECURSOR);
   for (i = 1; i <= HEK_DFE_TAPS; i++) set_dfe(m, i, 0);
   for (i = 0; i < HEK_EQ_RING; i++) {
     m->r_ring[i][0] = 0;
@@ -93,8 +94,6 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
 
   if (!m->eq_active || n < m->eq_first) return;
 
-  hek_m_timing_symbol(m, n);
-
   for (i = 0; i < HEK_FFE_TAPS; i++) {
     acc += hek_asr(m->ffe[i], 6) * hek_m_eq_r(m, n - i / 2, 1 - (i & 1));
   }
@@ -110,6 +109,7 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   m->data_ring[ring(n)] = tag == PH_DATA;
   m->eq_last = n;
   hek_m_push(m, HEK_S_SLICER, n, q, d, err);
+  hek_m_timing_symbol(m, n, q, d);
 
   /* MSE */
   e = hek_sat(hek_asr(err, 4), 11);
@@ -166,7 +166,8 @@ static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) 
   if (dfe_on) m->dfe_done = k;
   if (ffe_on && !held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
     int shift = hek_m_gear_shift(m->ffe_gear, gear_age);
-    for (i = 0; i < HEK_FFE_TAPS; i++) {
+    /* the slave's precursor taps stay where m_c put them */
+    for (i = m->role == 1 ? m->main_tap : 0; i < HEK_FFE_TAPS; i++) {
       int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
       int32_t step = (u < 0 ? -u : u) >> shift;
       /* truncated towards zero, as the specification requires */

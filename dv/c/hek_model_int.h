@@ -76,8 +76,12 @@ enum {
 /* the master's FFE and DFE gears count from m_c + 7168 */
 #define HEK_GEAR_OFFSET_MASTER (HEK_EQ_HOLD_MASTER - HEK_EQ_HOLD)
 #define HEK_STEP_RING 4
+/* first symbol of the timing loop, counted from m_c */
+#define HEK_TIMING_FIRST 256
 #define HEK_ARM_BLOCKS 512
 #define HEK_MEASURE_PAIRS 256
+/* f[FFE_MAIN - 2] of a slave at m_c, -3/32 in Q1.18 */
+#define HEK_FFE_PRECURSOR (-3 * (1 << 13))
 
 /* echo tail: first slot of the warm unit state, its warm-up symbols, first estimate state */
 #define HEK_TAIL_WARM 96
@@ -237,6 +241,8 @@ struct hek_model {
   /* timing loop */
   int64_t timing_integ;
   int64_t timing_pacc;
+  int32_t timing_q;
+  int timing_d;
   int loop_due[HEK_STEP_RING];
   long long loop_due_slot[HEK_STEP_RING];
   int loop_due_dir[HEK_STEP_RING];
@@ -415,7 +421,7 @@ int32_t hek_m_eq_r(const struct hek_model *m, long long n, int p);
 
 /* timing loop (hek_model_timing.c) */
 void hek_m_timing_start(struct hek_model *m);
-void hek_m_timing_symbol(struct hek_model *m, long long n);
+void hek_m_timing_symbol(struct hek_model *m, long long n, int32_t q, int d);
 int hek_m_timing_take(struct hek_model *m, long long slot, int *dir);
 
 /* echo tail (hek_model_tail.c) */

@@ -5,6 +5,8 @@
 void hek_m_timing_start(struct hek_model *m) {
   m->timing_integ = 0;
   m->timing_pacc = 0;
+  m->timing_q = 0;
+  m->timing_d = 0;
 }
 
 static void loop_due(struct hek_model *m, long long slot, int dir) {
@@ -14,36 +16,33 @@ static void loop_due(struct hek_model *m, long long slot, int dir) {
   m->loop_due_dir[i] = dir;
 }
 
-/* Gardner detector and second-order loop for symbol n, when its pair is complete */
-void hek_m_timing_symbol(struct hek_model *m, long long n) {
+/* Mueller-Mueller detector and second-order loop for symbol n, once q[n] and
+   d[n] are known. Every symbol of the equalizer comes through here, so that
+   q[n - 1] and d[n - 1] are at hand when the loop starts. */
+void hek_m_timing_symbol(struct hek_model *m, long long n, int32_t q, int d) {
   int kp = (int)hek_field(m->timing, HEK_TIMING_KP_SHIFT_MASK, HEK_TIMING_KP_SHIFT_SHIFT);
   int ki = (int)hek_field(m->timing, HEK_TIMING_KI_SHIFT_MASK, HEK_TIMING_KI_SHIFT_SHIFT);
   int gain = ki > kp ? ki - kp : 0;
   int64_t threshold = (int64_t)1 << (14 + ki);
-  int64_t a;
-  int64_t b;
-  int64_t c;
-  int64_t u;
+  int64_t u = (int64_t)m->timing_d * q - (int64_t)d * m->timing_q;
+  int run = m->role == 1 && !(m->ctrl & HEK_CTRL_TIMING_FREEZE_MASK) &&
+            n - m->eq_first >= HEK_TIMING_FIRST;
 
-  if (m->role != 1 || (m->ctrl & HEK_CTRL_TIMING_FREEZE_MASK)) return;
-
-  /* detector */
-  a = hek_m_eq_r(m, n - 1, 0);
-  b = hek_m_eq_r(m, n - 1, 1);
-  c = hek_m_eq_r(m, n, 0);
-  u = hek_asr(b * (a - c), 4);
+  m->timing_q = q;
+  m->timing_d = d;
+  if (!run) return;
 
   /* integral and phase paths */
   m->timing_integ = hek_sat(m->timing_integ + u, 22);
   m->timing_pacc = hek_sat(m->timing_pacc + u * ((int64_t)1 << gain) + m->timing_integ, 32);
 
-  /* one step at most per symbol, issued two slots on */
+  /* d[n] is made in slot n + 2, so the step goes out in slot n + 3 */
   if (m->timing_pacc >= threshold) {
     m->timing_pacc -= threshold;
-    loop_due(m, n + 2, 0);
+    loop_due(m, n + 3, 0);
   } else if (m->timing_pacc <= -threshold) {
     m->timing_pacc += threshold;
-    loop_due(m, n + 2, 1);
+    loop_due(m, n + 3, 1);
   }
 }
 

@@ -45,6 +45,7 @@ static int far_windows;
 static double far_amplitude;
 static int far_symbol;
 static int far_previous;
+static int far_next;
 static int far_sent[MAX_SLOTS];
 static long long far_count;
 static int got[MAX_SLOTS];
@@ -87,6 +88,7 @@ static int keep_eq;
 static int eq_r[MAX_SLOTS][2];
 static int eq_seen[MAX_SLOTS];
 static int z_of[MAX_SLOTS];
+static int q_of[MAX_SLOTS];
 static int d_of[MAX_SLOTS];
 static int err_of[MAX_SLOTS];
 static int y_of[MAX_SLOTS][2];
@@ -98,7 +100,7 @@ static long long fed;
 static long long step_at[STEP_KEEP];
 static int step_dir[STEP_KEEP];
 static long long step_count;
-static double far_alpha;
+static double far_precursor;
 
 static double uniform(void) {
   rng_state ^= rng_state << 13;
@@ -126,6 +128,9 @@ static void far_window_add(long long first, long long last) {
   }
 }
 
+/* a slave's line carries the precursor that its fixed tap cancels */
+static int far_line(int role) { return role == 1 ? 3 : 2; }
+
 static int far_mode(long long n) {
   int w;
   if (far_windows == 0) return far_on;
@@ -152,14 +157,18 @@ static int sample_value(long long n, int p) {
   value += true_echo;
   if (noise > 0.0) value += noise * (2.0 * uniform() - 1.0);
   if (far == 1) value += far_amplitude * (double)((int)(uniform() * 3.0) - 1);
-  /* a skewed pulse, alpha on the new symbol at phase 0, biases the Gardner detector */
+  /* Like mode 2 with a first precursor at phase 1, so the far end runs one symbol
+     ahead. A slave's fixed tap of -3/32 cancels a precursor of 3/32, and any other
+     value biases the Mueller-Mueller detector. */
   if (far == 3) {
     if (p == 0) {
       far_previous = far_symbol;
-      far_symbol = (int)(uniform() * 3.0) - 1;
-      value += far_amplitude * (far_alpha * far_symbol + (1.0 - far_alpha) * far_previous);
+      far_symbol = far_next;
+      far_next = (int)(uniform() * 3.0) - 1;
+      if (far_count < MAX_SLOTS) far_sent[far_count++] = far_symbol;
+      value += far_amplitude * 0.5 * (far_symbol + far_previous);
     } else {
-      value += far_amplitude * far_symbol;
+      value += far_amplitude * (far_symbol + far_precursor * far_next);
     }
   }
   if (far == 2) {
@@ -243,6 +252,7 @@ static void drain(void) {
   }
   while (hek_model_pop(HEK_S_SLICER, &index, &a, &b, &c)) {
     if (index >= 0 && index < MAX_SLOTS) {
+      q_of[index] = (int)a;
       d_of[index] = (int)b;
       err_of[index] = (int)c;
     }
@@ -333,6 +343,7 @@ static void start_over(void) {
   got_count = 0;
   far_symbol = 0;
   far_previous = 0;
+  far_next = 0;
   memset(dac, 0, sizeof(dac));
   memset(slot_phase, 0, sizeof(slot_phase));
   memset(phase_start, -1, sizeof(phase_start));
@@ -346,11 +357,12 @@ static void start_over(void) {
   memset(z_of, 0, sizeof(z_of));
   memset(d_of, 0, sizeof(d_of));
   memset(err_of, 0, sizeof(err_of));
+  memset(q_of, 0, sizeof(q_of));
   memset(y_of, 0, sizeof(y_of));
   memset(res_of, 0, sizeof(res_of));
   memset(est_of, 0, sizeof(est_of));
   step_count = 0;
-  far_alpha = 0.5;
+  far_precursor = 3.0 / 32.0;
   rng_state = 0x9E3779B97F4A7C15ull;
   keep_eq = 0;
   eqin_count = 0;
@@ -1046,14 +1058,17 @@ static void test_link(void) {
          errors, hek_twin_snr_db(), hek_model_mse());
 }
 
-/* timing loop and equalizer hold, against our own loop on the equalizer inputs */
+/* timing loop and equalizer hold, against our own loop on the model's slicer stream */
 struct loop_setting {
   long long first;
   unsigned timing;
   int freeze;
-  double alpha;
+  double precursor;
 };
 
+#define MAX_PLANS 8
+
+/* 0 none, 1 a step later, 2 a step earlier, by slot */
 static int loop_due_at[MAX_SLOTS];
 
 static long long clamp_signed(long long value, int bits, long long *hits) {
@@ -1063,10 +1078,18 @@ static long long clamp_signed(long long value, int bits, long long *hits) {
   return value > top ? top : (value < bottom ? bottom : value);
 }
 
-static int taps_at_start(int main_tap) {
+/* f[M - 2] of a slave at m_c, -3/32 in Q1.18 */
+#define SLAVE_PRECURSOR (-24576)
+
+static int ffe_start_value(int main_tap, int role, int i) {
+  if (i == main_tap) return 262144;
+  return role == 1 && i == main_tap - 2 ? SLAVE_PRECURSOR : 0;
+}
+
+static int taps_at_start(int main_tap, int role) {
   int i;
   for (i = 0; i < 16; i++) {
-    if (hek_model_ffe_tap(i) != (i == main_tap ? 262144 : 0)) return 0;
+    if (hek_model_ffe_tap(i) != ffe_start_value(main_tap, role, i)) return 0;
   }
   for (i = 0; i < 48; i++) {
     if (hek_model_dfe_tap(i) != 0) return 0;
@@ -1078,93 +1101,141 @@ static void run_to_slot(long long slot) {
   while (last_slot < slot && cycle < 40000000) run_cycle();
 }
 
-/* Writes each setting in the first cycle of its slot, so it holds for that
-   slot's symbol on, and the manual step request in the first cycle of slot
-   mc + manual (issued in the next slot). Ends after slot cycle 2 of mc + last + 2. */
-static void drive_plan(int role, long long mc, const struct loop_setting *plan, int plans,
-                       long long manual, long long last) {
+/* our loop, run a symbol at a time as the slicer stream comes in */
+static struct {
+  int role;
+  long long mc;
+  const struct loop_setting *plan;
+  int plans;
+  long long next;
+  long long integ;
+  long long pacc;
+  long long integ_hits;
+  long long pacc_hits;
+  long long missing;
+  double u_sum[MAX_PLANS];
+  long long u_count[MAX_PLANS];
+  long long earlier[MAX_PLANS];
+  long long later[MAX_PLANS];
+} ours;
+
+static void ours_start(int role, long long mc, const struct loop_setting *plan, int plans) {
+  CHECK(plans <= MAX_PLANS, "timing loop: %d settings, at most %d", plans, MAX_PLANS);
+  memset(&ours, 0, sizeof(ours));
+  ours.role = role;
+  ours.mc = mc;
+  ours.plan = plan;
+  ours.plans = plans < MAX_PLANS ? plans : MAX_PLANS;
+  ours.next = mc;
+}
+
+static int plan_index(long long m) {
+  int current = 0;
   int p;
-  far_alpha = plan[0].alpha;
-  for (p = 1; p <= plans; p++) {
-    long long next = p < plans ? plan[p].first : last + 3;
-    CHECK(last_slot < mc + next, "plan step at m_c + %lld driven late", next);
-    if (manual >= plan[p - 1].first && manual < next) {
-      run_to_slot(mc + manual);
-      write_reg(HEK_STEP, HEK_STEP_REQUEST_MASK);
-    }
-    run_to_slot(mc + next);
-    if (p == plans) break;
-    write_reg(HEK_TIMING, plan[p].timing);
-    write_reg(HEK_CTRL, 0x00002100u | (unsigned)role |
-                            (plan[p].freeze ? HEK_CTRL_TIMING_FREEZE_MASK : 0u));
-    far_alpha = plan[p].alpha;
+  for (p = 0; p < ours.plans; p++) {
+    if (m - ours.mc >= ours.plan[p].first) current = p;
   }
+  return current;
 }
 
-/* our loop over symbols mc to mc + last, from cleared state */
-static void our_loop(int role, long long mc, const struct loop_setting *plan, int plans,
-                     long long last, long long *integ_hits, long long *pacc_hits) {
-  long long integ = 0;
-  long long pacc = 0;
-  long long missing = 0;
-  long long m;
-  for (m = mc; m <= mc + last; m++) {
-    long long a;
-    long long b;
-    long long c;
+static void ours_to(long long last) {
+  while (ours.next <= last) {
+    long long m = ours.next++;
+    int current = plan_index(m);
+    const struct loop_setting *set = &ours.plan[current];
+    int kp = (int)(set->timing & 15u);
+    int ki = (int)((set->timing >> 8) & 15u);
+    int gain = kp > ki ? 0 : ki - kp;
+    long long threshold = 1LL << (14 + ki);
     long long u;
-    int kp;
-    int ki;
-    int gain;
-    long long threshold;
-    int current = 0;
-    int p;
-    for (p = 0; p < plans; p++) {
-      if (m - mc >= plan[p].first) current = p;
-    }
-    if (eq_seen[m] != 3) missing++;
-    loop_due_at[m + 2] = 0;
-    if (role != 1 || plan[current].freeze) continue;
-    kp = (int)(plan[current].timing & 15u);
-    ki = (int)((plan[current].timing >> 8) & 15u);
-    gain = kp > ki ? 0 : ki - kp;
-    threshold = 1LL << (14 + ki);
-    a = m > mc ? eq_r[m - 1][0] : 0;
-    b = m > mc ? eq_r[m - 1][1] : 0;
-    c = eq_r[m][0];
-    u = (long long)floor((double)(b * (a - c)) / 16.0);
-    integ = clamp_signed(integ + u, 22, integ_hits);
-    pacc = clamp_signed(pacc + u * (1LL << gain) + integ, 32, pacc_hits);
-    if (pacc >= threshold) {
-      pacc -= threshold;
-      loop_due_at[m + 2] = 1;
-    } else if (pacc <= -threshold) {
-      pacc += threshold;
-      loop_due_at[m + 2] = 2;
+
+    if (eq_seen[m] != 3) ours.missing++;
+    loop_due_at[m + 3] = 0;
+    if (m - ours.mc < 256 || ours.role != 1 || set->freeze) continue;
+
+    u = (long long)d_of[m - 1] * q_of[m] - (long long)d_of[m] * q_of[m - 1];
+    ours.u_sum[current] += (double)u;
+    ours.u_count[current]++;
+    ours.integ = clamp_signed(ours.integ + u, 22, &ours.integ_hits);
+    ours.pacc = clamp_signed(ours.pacc + u * (1LL << gain) + ours.integ, 32, &ours.pacc_hits);
+    if (ours.pacc >= threshold) {
+      ours.pacc -= threshold;
+      loop_due_at[m + 3] = 1;
+    } else if (ours.pacc <= -threshold) {
+      ours.pacc += threshold;
+      loop_due_at[m + 3] = 2;
     }
   }
-  CHECK(missing == 0, "role %d: %lld symbols without both equalizer inputs", role, missing);
 }
 
-/* the step stream in slots mc + 2 to mc + last + 2 against ours, the manual step taking its slot */
-static void compare_steps(int role, long long mc, long long manual, long long last, long long *earlier,
-                          long long *later) {
+/* Runs slot by slot from the current slot. Each setting is written in the first cycle of
+   its slot, so it holds for that slot's symbol on. From slot m_c + manual on,
+   the first slot followed by a slot with a loop step due gets a manual request,
+   which takes that next slot (the master has no loop, so it gets the request at
+   once). From slot m_c + stop on, a START goes in the first slot after which a
+   loop step is due within two slots, so the step falls due in QUIET. Without a
+   stop (stop < 0) the run ends after slot m_c + last + 3. Returns the last
+   CONVERGE or DATA pair. */
+static long long drive_plan(long long manual, long long stop, long long last, long long *manual_slot) {
+  long long mc = ours.mc;
+  long long s;
+  int p = 1;
+  *manual_slot = -1;
+  for (s = last_slot > mc ? last_slot : mc + 1;; s++) {
+    run_to_slot(s);
+    CHECK(last_slot == s, "plan: slot %lld reached at slot %lld", s, last_slot);
+    ours_to(s - 1);
+    if (stop < 0 && s == mc + last + 4) return mc + last;
+    if (p < ours.plans && s == mc + ours.plan[p].first) {
+      write_reg(HEK_TIMING, ours.plan[p].timing);
+      write_reg(HEK_CTRL, 0x00002100u | (unsigned)ours.role |
+                              (ours.plan[p].freeze ? HEK_CTRL_TIMING_FREEZE_MASK : 0u));
+      far_precursor = ours.plan[p].precursor;
+      p++;
+    }
+    if (manual >= 0 && *manual_slot < 0 && s >= mc + manual &&
+        (ours.role != 1 || loop_due_at[s + 1] != 0)) {
+      write_reg(HEK_STEP, HEK_STEP_REQUEST_MASK);
+      *manual_slot = s + 1;
+    }
+    if (stop >= 0 && s >= mc + stop && (loop_due_at[s + 1] != 0 || loop_due_at[s + 2] != 0)) {
+      write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+      run_to_slot(s + 4);
+      ours_to(s);
+      CHECK(slot_phase[s] == 5 || slot_phase[s] == 6, "plan: slot %lld before the START in phase %d", s,
+            slot_phase[s]);
+      CHECK(slot_phase[s + 1] == 1 && slot_phase[s + 3] == 1, "plan: slots after the START in phases %d, %d",
+            slot_phase[s + 1], slot_phase[s + 3]);
+      return s;
+    }
+    if (s > mc + 100000) {
+      CHECK(0, "plan: no slot for the START");
+      return s;
+    }
+  }
+}
+
+/* The step stream in slots m_c + 3 to last + 3 against ours, the manual step
+   taking its slot. A step counts towards the setting of the symbol it is due from. */
+static void compare_steps(long long manual_slot, long long last) {
+  long long mc = ours.mc;
   long long seen = 0;
   long long expected = 0;
   long long wrong = -1;
   long long i = 0;
   long long s;
-  while (i < step_count && i < STEP_KEEP && step_at[i] < mc + 2) i++;
-  for (s = mc + 2; s <= mc + last + 2; s++) {
+  while (i < step_count && i < STEP_KEEP && step_at[i] < mc + 3) i++;
+  for (s = mc + 3; s <= last + 3; s++) {
     int dir;
-    if (manual >= 0 && s == mc + manual + 1) {
+    if (s == manual_slot) {
       dir = 0;
     } else if (loop_due_at[s] != 0) {
+      int current = plan_index(s - 3);
       dir = loop_due_at[s] - 1;
       if (dir) {
-        (*earlier)++;
+        ours.earlier[current]++;
       } else {
-        (*later)++;
+        ours.later[current]++;
       }
     } else {
       continue;
@@ -1175,33 +1246,39 @@ static void compare_steps(int role, long long mc, long long manual, long long la
     }
     expected++;
   }
-  while (i + seen < step_count && i + seen < STEP_KEEP && step_at[i + seen] <= mc + last + 2) seen++;
-  CHECK(step_count <= STEP_KEEP, "role %d: more than %d steps", role, STEP_KEEP);
+  while (i + seen < step_count && i + seen < STEP_KEEP && step_at[i + seen] <= last + 3) seen++;
+  CHECK(ours.missing == 0, "role %d: %lld symbols without both equalizer inputs", ours.role, ours.missing);
+  CHECK(step_count <= STEP_KEEP, "role %d: more than %d steps", ours.role, STEP_KEEP);
   CHECK(seen == expected && wrong < 0,
-        "role %d: %lld steps, expected %lld, first difference in slot m_c + %lld", role, seen,
+        "role %d: %lld steps, expected %lld, first difference in slot m_c + %lld", ours.role, seen,
         expected, wrong);
 }
 
+static double mean_u(int p) { return ours.u_count[p] > 0 ? ours.u_sum[p] / (double)ours.u_count[p] : 0.0; }
+
 static void test_timing_loop(int role) {
+  /* A precursor of 3/32 at phase 1 is cancelled by the slave's fixed tap. Above
+     it the mean of u is negative and the loop steps earlier, below it later. */
   static const struct loop_setting plan[] = {
-      {0, 0x0205u, 0, 0.5},     /* KP above KI, unbiased detector */
-      {1100, 0x0D03u, 0, 0.25}, /* reset gains, detector biased early */
-      {2600, 0x0205u, 0, 0.25}, /* no proportional gain again */
-      {4100, 0x0205u, 1, 0.25}, /* loop frozen */
-      {4300, 0x0602u, 0, 0.75}, /* KI above KP, detector biased late */
+      {0, 0x0205u, 0, 0.09375}, /* KP above KI, no precursor left at the slicer */
+      {1100, 0x0D03u, 0, 0.3},  /* reset gains, precursor above 3/32 */
+      {2600, 0x0205u, 0, 0.3},  /* KP above KI again, integ and pacc saturate */
+      {5000, 0x0205u, 1, 0.3},  /* loop frozen */
+      {5200, 0x0602u, 0, -0.1}, /* KI above KP, precursor below 3/32 */
   };
-  static const struct loop_setting retrain[] = {{0, 0x0602u, 0, 0.5}};
+  static const struct loop_setting retrain[] = {{0, 0x0602u, 0, 0.0}};
   const int plans = (int)(sizeof(plan) / sizeof(plan[0]));
   const struct eq_setup setup = {
       .role = role, .main_tap = 2, .open_check = 1, .agc = 0x012C4010u, .timing = plan[0].timing};
-  const long long manual = 2700;
-  const long long last = 6700;
   long long mc;
-  long long integ_hits = 0;
-  long long pacc_hits = 0;
+  long long last;
+  long long manual_slot;
+  long long due_in_quiet = 0;
   long long earlier = 0;
   long long later = 0;
+  long long s;
   int held_ok;
+  int p;
 
   equalizer_setup(&setup);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
@@ -1209,56 +1286,184 @@ static void test_timing_loop(int role) {
   run_until_phase(4, 4000000);
   far_on = 3;
   far_amplitude = 100.0;
-  far_alpha = plan[0].alpha;
+  far_precursor = plan[0].precursor;
   if (role == 0) hold_threshold();
   run_until_phase(5, 400000);
   CHECK(hek_model_phase() == 5, "role %d: no CONVERGE", role);
   mc = phase_start[5];
+  ours_start(role, mc, plan, plans);
 
   /* The slave skips the updates driven by err[k] for k - m_c < 1024 and the
      master those for k - m_c < 8192. The update driven by err[k] lands at
      slot k + 3. The master's reload is checked in test_main_tap. */
   run_to_slot(mc + 1026);
-  held_ok = taps_at_start(2);
+  held_ok = taps_at_start(2, role);
   run_to_slot(mc + 1027);
   CHECK(held_ok, "role %d: equalizer moved before err[m_c + 1024]", role);
   if (role == 1) {
-    CHECK(!taps_at_start(2), "slave: equalizer did not move on err[m_c + 1024]");
+    CHECK(!taps_at_start(2, role), "slave: equalizer did not move on err[m_c + 1024]");
   } else {
-    CHECK(taps_at_start(2), "master: equalizer moved on err[m_c + 1024]");
+    CHECK(taps_at_start(2, role), "master: equalizer moved on err[m_c + 1024]");
   }
 
-  drive_plan(role, mc, plan, plans, manual, last);
-  CHECK(hek_model_phase() == 5 || hek_model_phase() == 6, "role %d: left the equalizer phases",
-        role);
-  our_loop(role, mc, plan, plans, last, &integ_hits, &pacc_hits);
-  compare_steps(role, mc, manual, last, &earlier, &later);
+  last = drive_plan(2700, role == 1 ? 6500 : -1, 6500, &manual_slot);
+  compare_steps(manual_slot, last);
+  for (p = 0; p < plans; p++) {
+    earlier += ours.earlier[p];
+    later += ours.later[p];
+  }
   printf("timing loop, role %d: %lld steps (%lld earlier, %lld later), saturated integ %lld pacc %lld\n",
-         role, step_count, earlier, later, integ_hits, pacc_hits);
-  if (role != 1) return;
+         role, step_count, earlier, later, ours.integ_hits, ours.pacc_hits);
+  if (role != 1) {
+    CHECK(manual_slot == mc + 2701 && step_count == 1, "master: %lld steps, manual request in slot m_c + %lld",
+          step_count, manual_slot - mc);
+    return;
+  }
+  for (p = 0; p < plans; p++) {
+    printf("timing loop, setting %d from m_c + %lld: mean u %.1f over %lld symbols, %lld earlier, %lld later\n",
+           p, plan[p].first, mean_u(p), ours.u_count[p], ours.earlier[p], ours.later[p]);
+  }
   CHECK(earlier > 0 && later > 0, "slave: loop steps %lld earlier, %lld later", earlier, later);
-  CHECK(integ_hits > 0 && pacc_hits > 0, "slave: saturation not reached (integ %lld, pacc %lld)",
-        integ_hits, pacc_hits);
-  CHECK(loop_due_at[mc + manual + 1] != 0, "slave: no loop step due in the manual step's slot");
+  CHECK(ours.integ_hits > 0 && ours.pacc_hits > 0, "slave: saturation not reached (integ %lld, pacc %lld)",
+        ours.integ_hits, ours.pacc_hits);
+  CHECK(manual_slot > mc + 2700 && loop_due_at[manual_slot] != 0,
+        "slave: no loop step due in the manual step's slot m_c + %lld", manual_slot - mc);
+  CHECK(ours.u_count[3] == 0, "slave: the frozen loop ran on %lld symbols", ours.u_count[3]);
+
+  /* the precursor biases the detector, and the first setting leaves none */
+  CHECK(mean_u(1) < -200.0 && mean_u(2) < -200.0 && mean_u(4) > 200.0,
+        "slave: mean u %.1f, %.1f and %.1f with precursors 0.25, 0.25 and 0", mean_u(1), mean_u(2), mean_u(4));
+  CHECK(fabs(mean_u(0)) < 0.25 * fabs(mean_u(1)), "slave: mean u %.1f with the precursor cancelled",
+        mean_u(0));
+  CHECK(ours.earlier[2] > 10 * ours.later[2], "slave: %lld earlier and %lld later steps with precursor 0.3",
+        ours.earlier[2], ours.later[2]);
+
+  /* steps due from the last CONVERGE or DATA pairs go out in QUIET */
+  for (s = last + 1; s <= last + 3; s++) {
+    if (loop_due_at[s] != 0) due_in_quiet++;
+  }
+  CHECK(due_in_quiet > 0, "slave: no loop step due after the START");
 
   /* a retrain clears integ and pacc at the next first CONVERGE slot */
   far_on = 0;
-  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   stand_in_probe();
   run_until_phase(4, 4000000);
   far_on = 3;
-  far_alpha = retrain[0].alpha;
+  far_precursor = retrain[0].precursor;
   run_until_phase(5, 400000);
-  CHECK(hek_model_phase() == 5 && phase_start[5] > mc + last, "slave: no CONVERGE after retrain");
+  CHECK(hek_model_phase() == 5 && phase_start[5] > last, "slave: no CONVERGE after retrain");
   mc = phase_start[5];
-  drive_plan(role, mc, retrain, 1, -1, 400);
-  integ_hits = 0;
-  pacc_hits = 0;
-  earlier = 0;
-  later = 0;
-  our_loop(role, mc, retrain, 1, 400, &integ_hits, &pacc_hits);
-  compare_steps(role, mc, -1, 400, &earlier, &later);
-  CHECK(earlier + later > 0, "slave: no loop step after retrain");
+  ours_start(role, mc, retrain, 1);
+  last = drive_plan(-1, -1, 800, &manual_slot);
+  compare_steps(-1, last);
+  printf("timing loop after retrain: mean u %.1f over %lld symbols, %lld earlier, %lld later\n", mean_u(0),
+         ours.u_count[0], ours.earlier[0], ours.later[0]);
+  CHECK(ours.later[0] > 0 && ours.later[0] > 10 * ours.earlier[0],
+        "slave: %lld earlier and %lld later steps after retrain with precursor 0", ours.earlier[0], ours.later[0]);
+}
+
+/* The detector and loop on symbols given by hand, through the model's own timing code */
+static void test_timing_detector(void) {
+  static struct hek_model tm;
+  static const struct {
+    int q;
+    int d;
+    long long integ;
+    long long pacc;
+    int step; /* 0 none, 1 later, 2 earlier, due at m + 3 */
+  } run[] = {
+      /* m - m_c = 254 and 255 run nothing, though u(255) = 9000 - 7000 */
+      {9000, 1, 0, 0, 0},
+      {-7000, -1, 0, 0, 0},
+      /* u = -5000 + 7000, pacc = 2000 * 4 + 2000 */
+      {5000, 1, 2000, 10000, 0},
+      /* u = 3000 - 0 */
+      {3000, 0, 5000, 27000, 0},
+      /* both decisions 0, so u = 0 and pacc grows by integ alone */
+      {-200, 0, 5000, 32000, 0},
+      /* u = 0 - (-1) * (-200) = -200 */
+      {-9000, -1, 4800, 36000, 0},
+      /* u = 60000 - 9000 = 51000, pacc 295800 passes 2^18 */
+      {-60000, -1, 55800, 33656, 1},
+      /* u = -500000 - 60000 = -440000, one step however far pacc goes */
+      {500000, 1, -384200, -1848400, 2},
+      /* four symbols of u = -495903 and -520190: integ stops at -2^21 */
+      {4097, 1, -880103, -4449971, 2},
+      {-524287, -1, -1400293, -7668880, 2},
+      {-4097, -1, -1920483, -11407979, 2},
+      {524287, 1, -2097152, -15323747, 2},
+      /* u = 0, integ stays at its bottom */
+      {0, 0, -2097152, -17158755, 2},
+  };
+  const long long mc = 1000;
+  long long m;
+  int bad = 0;
+  int dir;
+  int i;
+
+  memset(&tm, 0, sizeof(tm));
+  hek_m_init(&tm);
+  tm.role = 1;
+  tm.eq_first = mc;
+  /* KI_SHIFT 4, KP_SHIFT 2: u counts four times in pacc, a step per 2^18 */
+  tm.timing = 0x0402u;
+  hek_m_timing_start(&tm);
+  for (m = mc; m < mc + 254; m++) hek_m_timing_symbol(&tm, m, 0, 0);
+  for (i = 0; i < (int)(sizeof(run) / sizeof(run[0])); i++) {
+    int due_before;
+    int due;
+    m = mc + 254 + i;
+    hek_m_timing_symbol(&tm, m, run[i].q, run[i].d);
+    due_before = hek_m_timing_take(&tm, m + 2, &dir);
+    due = hek_m_timing_take(&tm, m + 3, &dir) ? 1 + dir : 0;
+    if (tm.timing_integ != run[i].integ || tm.timing_pacc != run[i].pacc || due != run[i].step || due_before) {
+      printf("FAIL detail: m_c + %lld: integ %lld pacc %lld step %d (early %d), expected %lld %lld %d\n", m - mc,
+             (long long)tm.timing_integ, (long long)tm.timing_pacc, due, due_before, run[i].integ, run[i].pacc,
+             run[i].step);
+      bad++;
+    }
+  }
+  CHECK(bad == 0, "timing loop: %d of %d symbols given by hand differ", bad, (int)(sizeof(run) / sizeof(run[0])));
+  CHECK(!hek_m_timing_take(&tm, m + 3, &dir), "timing loop: a step taken twice");
+
+  /* all decisions 0: u = 0 whatever q is, so no step */
+  hek_m_timing_start(&tm);
+  tm.eq_first = 3000;
+  bad = 0;
+  for (m = 3000; m < 3600; m++) {
+    hek_m_timing_symbol(&tm, m, (int)((m * 37) % 8193) - 4096, 0);
+    if (hek_m_timing_take(&tm, m + 3, &dir)) bad++;
+  }
+  CHECK(bad == 0 && tm.timing_integ == 0 && tm.timing_pacc == 0,
+        "timing loop, decisions 0: %d steps, integ %lld pacc %lld", bad, (long long)tm.timing_integ,
+        (long long)tm.timing_pacc);
+
+  /* KP_SHIFT 5 above KI_SHIFT 2 acts as 2: u = 20000 - 9000 counts once, not 2^-3 times */
+  hek_m_timing_start(&tm);
+  tm.eq_first = 4000;
+  tm.timing = 0x0205u;
+  for (m = 4000; m < 4257; m++) hek_m_timing_symbol(&tm, m, m == 4256 ? 9000 : 0, m == 4256);
+  hek_m_timing_symbol(&tm, 4257, 20000, 1);
+  CHECK(tm.timing_integ == 11000 && tm.timing_pacc == 22000, "timing loop, KP above KI: integ %lld pacc %lld",
+        (long long)tm.timing_integ, (long long)tm.timing_pacc);
+
+  /* TIMING_FREEZE holds integ and pacc, and the frozen symbol is still the next one's q[m - 1] */
+  tm.ctrl = HEK_CTRL_TIMING_FREEZE_MASK;
+  hek_m_timing_symbol(&tm, 4258, -30000, -1);
+  CHECK(tm.timing_integ == 11000 && tm.timing_pacc == 22000, "timing loop, frozen: integ %lld pacc %lld",
+        (long long)tm.timing_integ, (long long)tm.timing_pacc);
+  tm.ctrl = 0;
+  /* u = (-1) * 10000 - 1 * (-30000) = 20000, pacc 22000 + 20000 + 31000 passes 2^16 */
+  hek_m_timing_symbol(&tm, 4259, 10000, 1);
+  CHECK(tm.timing_integ == 31000 && tm.timing_pacc == 73000 - 65536 && hek_m_timing_take(&tm, 4262, &dir) && dir == 0,
+        "timing loop, after the freeze: integ %lld pacc %lld", (long long)tm.timing_integ,
+        (long long)tm.timing_pacc);
+
+  /* a master runs no loop */
+  tm.role = 0;
+  hek_m_timing_symbol(&tm, 4260, 300000, 1);
+  CHECK(tm.timing_integ == 31000 && tm.timing_pacc == 7464 && !hek_m_timing_take(&tm, 4263, &dir),
+        "timing loop, master: integ %lld pacc %lld", (long long)tm.timing_integ, (long long)tm.timing_pacc);
 }
 
 /* a master on a clean line, up to its first HOLD slot, which is returned */
@@ -1509,6 +1714,15 @@ static int tap_input(long long mc, long long m, int i) {
   return n < mc ? 0 : eq_r[n][1 - (i & 1)];
 }
 
+/* z[m] on the taps of m_c: f[M][19:6] = 4096 and, in slave mode, f[M - 2][19:6] = -384 */
+static int start_z(long long mc, long long m, int main_tap, int role) {
+  long long sum = 4096LL * tap_input(mc, m, main_tap);
+  long long z;
+  if (role == 1 && main_tap >= 2) sum -= 384LL * tap_input(mc, m, main_tap - 2);
+  z = sum >= 0 ? sum / 4096 : -((-sum + 4095) / 4096);
+  return (int)(z > 8191 ? 8191 : (z < -8192 ? -8192 : z));
+}
+
 /* master mode: the unit main tap moves to the phase that was stronger over the
    last 256 pairs of the equalizer's hold, 8192 symbols in master mode and 1024
    in slave mode */
@@ -1534,7 +1748,7 @@ static void test_main_tap(int main_tap, int role) {
   run_until_phase(role == 1 ? 4 : 9, 4000000);
   if (role == 0) write_reg(HEK_RESID, 0x00700040u);
   /* phase 0 carries half of two symbols, phase 1 a whole one */
-  far_on = 2;
+  far_on = far_line(role);
   run_until_phase(5, 4000000);
   mc = phase_start[5];
   run_to_slot(mc + hold + 2);
@@ -1552,23 +1766,88 @@ static void test_main_tap(int main_tap, int role) {
   CHECK(a[1] > a[0], "main tap %d: the far end is not stronger on phase 1", main_tap);
 
   for (m = mc; m < mc + hold; m++) {
-    if (z_of[m] != tap_input(mc, m, main_tap)) bad++;
+    if (z_of[m] != start_z(mc, m, main_tap, role)) bad++;
   }
   CHECK(bad == 0, "main tap %d, role %d: %d of z[m_c..m_c + %lld] not on tap %d", main_tap, role,
         bad, hold - 1, main_tap);
   bad = 0;
   for (m = mc + hold; m <= mc + hold + 1; m++) {
-    if (z_of[m] != tap_input(mc, m, moved)) bad++;
+    if (z_of[m] != start_z(mc, m, moved, role)) bad++;
   }
   CHECK(bad == 0, "main tap %d, role %d: z[m_c + %lld..%lld] not on tap %d", main_tap, role, hold,
         hold + 1, moved);
 
   /* the updates driven by err[k] for k - m_c < hold are skipped */
-  CHECK(taps_at_start(moved), "main tap %d, role %d: taps at m_c + %lld are not a unit tap %d",
-        main_tap, role, hold + 2, moved);
+  CHECK(taps_at_start(moved, role), "main tap %d, role %d: taps at m_c + %lld are not those of m_c",
+        main_tap, role, hold + 2);
   run_to_slot(mc + hold + 3);
-  CHECK(!taps_at_start(moved), "main tap %d, role %d: no update from err[m_c + %lld]", main_tap,
+  CHECK(!taps_at_start(moved, role), "main tap %d, role %d: no update from err[m_c + %lld]", main_tap,
         role, hold);
+}
+
+/* FFE taps ahead of FFE_MAIN: a slave's keep their m_c values, a master's adapt */
+static void test_ffe_precursor(int role, int main_tap) {
+  const long long hold = role == 0 ? 8192 : 1024;
+  const long long last = hold + 3 + 3000;
+  const struct eq_setup setup = {.role = role,
+                                 .main_tap = main_tap,
+                                 .noise = 2.0,
+                                 .far_amplitude = 100.0,
+                                 .open_check = 1,
+                                 .agc = 0x012C4010u};
+  int start[16];
+  int moved[16] = {0};
+  long long fixed_bad = 0;
+  long long mc;
+  long long s;
+  int started;
+  int others = 0;
+  int ahead = 0;
+  int i;
+
+  equalizer_setup(&setup);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  if (role == 1) stand_in_probe();
+  run_until_phase(4, 4000000);
+  far_on = far_line(role);
+  if (role == 0) hold_threshold();
+  run_until_phase(5, 400000);
+  CHECK(hek_model_phase() == 5, "FFE rule, role %d, main tap %d: no CONVERGE", role, main_tap);
+  mc = phase_start[5];
+  run_to_slot(mc + 1);
+  started = taps_at_start(main_tap, role);
+  for (i = 0; i < 16; i++) start[i] = hek_model_ffe_tap(i);
+
+  for (s = mc + 2; s <= mc + last; s++) {
+    run_to_slot(s);
+    for (i = 0; i < 16; i++) {
+      int f = hek_model_ffe_tap(i);
+      if (f != start[i]) moved[i] = 1;
+      if (role == 1 && i < main_tap && f != start[i]) fixed_bad++;
+    }
+  }
+  CHECK(hek_model_phase() == 5 || hek_model_phase() == 6, "FFE rule, role %d, main tap %d: phase %d", role,
+        main_tap, hek_model_phase());
+  CHECK(started, "FFE rule, role %d, main tap %d: taps at m_c are not those of the specification", role, main_tap);
+  for (i = 0; i < 16; i++) {
+    if (i < main_tap && moved[i]) ahead++;
+    if (i >= main_tap && moved[i]) others++;
+  }
+  printf("FFE rule, role %d, main tap %d: f[0..2] %d %d %d at m_c + %lld, %d taps ahead of the main tap and %d"
+         " others moved\n",
+         role, main_tap, hek_model_ffe_tap(0), hek_model_ffe_tap(1), hek_model_ffe_tap(2), last, ahead, others);
+  CHECK(others >= 4, "FFE rule, role %d, main tap %d: only %d taps from the main tap on adapted", role, main_tap,
+        others);
+  if (role == 1) {
+    CHECK(fixed_bad == 0, "FFE rule, slave, main tap %d: precursor taps moved in %lld tap-slots", main_tap,
+          fixed_bad);
+  } else {
+    /* the reload at m_c + 8192 puts every tap but the main one at 0, and they adapt from there */
+    int reloaded = hek_model_ffe_tap(main_tap) != 0 ? main_tap : main_tap + 1;
+    int nonzero = 0;
+    for (i = 0; i < reloaded; i++) nonzero += hek_model_ffe_tap(i) != 0;
+    CHECK(nonzero > 0, "FFE rule, master, main tap %d: no tap ahead of the main tap adapted", main_tap);
+  }
 }
 
 /* equalizer words at a slot start */
@@ -1604,11 +1883,11 @@ static int gear_of(unsigned gears, long long age) {
   return (int)((gears >> (8 * gear_index(gears, age))) & 15u);
 }
 
-/* the FFE update driven by err[k] in the gear of age gear_age */
-static void ffe_step(int *f, long long mc, long long k, unsigned gears, long long gear_age) {
+/* the FFE update driven by err[k] in the gear of age gear_age, on taps first to 15 */
+static void ffe_step(int *f, long long mc, long long k, unsigned gears, long long gear_age, int first) {
   int shift = gear_of(gears, gear_age);
   int i;
-  for (i = 0; i < 16; i++) {
+  for (i = first; i < 16; i++) {
     long long u = tap_input(mc, k, i);
     long long step = (u < 0 ? -u : u) >> shift;
     f[i] = (int)clamp_signed(f[i] - sign_of(err_of[k]) * sign_of(u) * step, 20, &(long long){0});
@@ -1668,7 +1947,7 @@ static void test_eq_exit(void) {
   CHECK(err_of[n - 2] != 0 && err_of[n - 1] != 0, "zero errors at the end of CONVERGE");
   memcpy(f, at[j - 1].ffe, sizeof(f));
   memcpy(b, at[j - 1].dfe, sizeof(b));
-  ffe_step(f, mc, n - 2, DEFAULT_GEARS, n - 2 - mc - MASTER_GEAR_START);
+  ffe_step(f, mc, n - 2, DEFAULT_GEARS, n - 2 - mc - MASTER_GEAR_START, 0);
   dfe_step(b, mc, n - 2, DEFAULT_GEARS, n - 2 - mc - MASTER_GEAR_START);
   CHECK(words_match(f, at[j].ffe, 16) && words_match(b, at[j].dfe, 48),
         "STOP: words at slot N + 1 differ from the update by err[N - 2]");
@@ -1728,7 +2007,7 @@ static void test_gears(int role) {
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   if (role == 1) stand_in_probe();
   run_until_phase(4, 4000000);
-  far_on = 2;
+  far_on = far_line(role);
   if (role == 0) hold_threshold();
   run_until_phase(5, 400000);
   CHECK(hek_model_phase() == 5, "gears, role %d: no CONVERGE", role);
@@ -1737,7 +2016,7 @@ static void test_gears(int role) {
   /* the update driven by err[k] lands at slot k + 3, the first one at m_c + hold + 3 */
   run_to_slot(mc + hold + 2);
   take_words(&before);
-  CHECK(taps_at_start(2), "gears, role %d: taps moved inside the hold", role);
+  CHECK(taps_at_start(2, role), "gears, role %d: taps moved inside the hold", role);
   for (s = mc + hold + 3; s <= mc + last + 3; s++) {
     long long k = s - 3;
     int i;
@@ -1747,7 +2026,8 @@ static void test_gears(int role) {
           s);
     memcpy(f, before.ffe, sizeof(f));
     memcpy(b, before.dfe, sizeof(b));
-    ffe_step(f, mc, k, ffe_gears, k - mc - gear_start);
+    /* the slave's precursor taps f[0] and f[1] take no update */
+    ffe_step(f, mc, k, ffe_gears, k - mc - gear_start, role == 1 ? 2 : 0);
     dfe_step(b, mc, k, dfe_gears, k - mc - gear_start);
     if (wrong_ffe < 0 && !words_match(f, after.ffe, 16)) wrong_ffe = k - mc;
     if (wrong_dfe < 0 && !words_match(b, after.dfe, 48)) wrong_dfe = k - mc;
@@ -1811,7 +2091,7 @@ static void test_data_hold(int role) {
     hold_threshold();
   }
   run_until_phase(5, 400000);
-  far_on = 2;
+  far_on = far_line(role);
   CHECK(hek_model_phase() == 5, "DATA hold, role %d: no CONVERGE", role);
   mc = phase_start[5];
   run_until_phase(6, 60000 * 10);
@@ -1838,7 +2118,7 @@ static long long converge_again(int role) {
     hold_threshold();
   }
   run_until_phase(5, 400000);
-  far_on = 2;
+  far_on = far_line(role);
   CHECK(hek_model_phase() == 5, "gate, role %d: no CONVERGE, phase %d", role, hek_model_phase());
   return phase_start[5];
 }
@@ -2850,6 +3130,7 @@ int main(void) {
   test_lms_slots();
   test_equalizer_start();
   test_link();
+  test_timing_detector();
   test_timing_loop(1);
   test_timing_loop(0);
   test_hold();
@@ -2858,6 +3139,10 @@ int main(void) {
   test_main_tap(15, 0);
   test_main_tap(2, 0);
   test_main_tap(3, 1);
+  test_ffe_precursor(1, 3);
+  test_ffe_precursor(0, 3);
+  test_ffe_precursor(1, 1);
+  test_ffe_precursor(1, 0);
   test_eq_exit();
   test_gears(0);
   test_gears(1);
