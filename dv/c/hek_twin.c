@@ -59,6 +59,20 @@ struct hek_twin {
 
 static struct hek_twin twin;
 
+/* Slave-mode FFE: the taps in fixed_mask take no update, and f[FFE_MAIN - 2]
+   starts at precursor. A fixed_mask of -1 stands for the taps ahead of FFE_MAIN,
+   as specified; studies may set another mask or value. */
+static struct {
+  long long fixed_mask;
+  double precursor;
+} slave_ffe = {.fixed_mask = -1, .precursor = -3.0 / 32.0};
+
+static unsigned slave_fixed_taps(const struct hek_twin *t, const struct hek_model *m) {
+  if (m->role != 1) return 0u;
+  if (slave_ffe.fixed_mask >= 0) return (unsigned)slave_ffe.fixed_mask;
+  return (1u << t->main_tap) - 1u;
+}
+
 /* Master-mode main tap: HEK_TWIN_MAIN_SPEC is the rule of the specification,
    the others are study variants. */
 static int main_rule = HEK_TWIN_MAIN_SPEC;
@@ -415,7 +429,10 @@ static void on_slot_start(struct hek_model *m, void *user) {
     if (held) sign = 0;
     if (!(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
       double step = ldexp(1.0, -hek_m_gear_shift(m->ffe_gear, gear_age) - 18);
-      for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] -= sign * twin_r(t, k - i / 2, 1 - (i & 1)) * step;
+      unsigned fixed = slave_fixed_taps(t, m);
+      for (i = 0; i < HEK_FFE_TAPS; i++) {
+        if (!(fixed & (1u << i))) t->ffe[i] -= sign * twin_r(t, k - i / 2, 1 - (i & 1)) * step;
+      }
     }
     if (!(m->ctrl & HEK_CTRL_DFE_FREEZE_MASK) && sign != 0) {
       double step = 16.0 * ldexp(1.0, -hek_m_gear_shift(m->dfe_gear, gear_age));
@@ -598,6 +615,7 @@ static void on_converge_start(struct hek_model *m, void *user) {
   int main_tap = (int)hek_field(m->ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
   int i;
   for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] = i == main_tap ? 1.0 : 0.0;
+  if (m->role == 1 && main_tap >= 2) t->ffe[main_tap - 2] = slave_ffe.precursor;
   for (i = 0; i <= HEK_DFE_TAPS; i++) t->dfe[i] = 0.0;
   t->main_tap = main_tap;
   t->main_sum[0] = 0.0;
@@ -816,10 +834,11 @@ double hek_twin_dfe_tap(int i) {
   return the_twin()->dfe[i + 1];
 }
 
-/* Slave-mode timing loop, built in the twin only. The wrappers below stand in
-   for the plain hooks while the loop or an FFE rule is on, so the twin
-   without them is unchanged. The loop itself runs on integers, as the
-   hardware would. */
+/* Slave-mode timing loop of the twin. The wrappers below stand in for the plain
+   hooks once the loop is configured. By default the loop is the specified one,
+   the Mueller-Mueller detector on q with the exact second-order loop, and the
+   other detectors and forms are there for studies. The equalizer stays in
+   double precision, while u, integ and pacc are integers, as in the block. */
 enum {
   DETECTOR_Q,
   DETECTOR_Q_BEFORE_B1,
@@ -839,7 +858,6 @@ static struct {
   int integ_bits;
   int pacc_bits;
   int step_bits;
-  unsigned pinned;
   int ffe_extra_shift;
   int target_shift;
   double close_mse;
@@ -860,7 +878,9 @@ static struct {
   long long integ_hold;
   long long integ;
   long long pacc;
-  int pending;
+  int step_slots;
+  int due[HEK_STEP_RING];
+  long long due_slot[HEK_STEP_RING];
   long long later;
   long long earlier;
   double ffe_before[HEK_FFE_TAPS];
@@ -869,11 +889,25 @@ static struct {
   int d_before;
   double stat_sum[DETECTOR_COUNT];
   long long stat_count;
-} timing = {.integ_bits = 0, .pacc_bits = 26, .step_bits = 22, .open_prop = 1, .kp_open = -1, .closed_at = -1};
+} timing = {.integ_bits = 22,
+            .pacc_bits = 32,
+            .step_bits = 14,
+            .exact = 1,
+            .step_slots = 3,
+            .open_prop = 1,
+            .kp_open = -1,
+            .closed_at = -1};
 
 static int timing_active(const struct hek_model *m) {
   return timing.loop_on && m->role == 1 && !(m->ctrl & HEK_CTRL_TIMING_FREEZE_MASK) &&
          hek_m_eq_phase(m->phase);
+}
+
+/* a step due from symbol n goes out in slot n + step_slots, n + 3 in the block */
+static void timing_due(long long n, int pending) {
+  int i = (int)((n + timing.step_slots) & (HEK_STEP_RING - 1));
+  timing.due[i] = pending;
+  timing.due_slot[i] = n + timing.step_slots;
 }
 
 static long long shift_down(long long value, int shift) {
@@ -889,10 +923,10 @@ static long long saturate(long long value, int bits) {
   return value;
 }
 
-/* FFE rules on each update: pinned taps keep their start value, the update
-   of every tap is scaled down by a further 2^-extra, and we drop the
-   antisymmetric part over the pairs of taps around the main tap, so the
-   equalizer cannot absorb a timing offset there. */
+/* Study rules of the FFE on each update: taps in pinned_closed keep their
+   value once the loop has closed, the update of every tap is scaled down by a
+   further 2^-extra, and we drop the antisymmetric part over the pairs of taps
+   around the main tap, so the equalizer cannot absorb a timing offset there. */
 static void timing_slot_start(struct hek_model *m, void *user) {
   struct hek_twin *t = user;
   int main_tap = (int)hek_field(m->ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
@@ -901,7 +935,7 @@ static void timing_slot_start(struct hek_model *m, void *user) {
   on_slot_start(m, user);
   if (!t->eq_active) return;
   for (k = 0; k < HEK_FFE_TAPS; k++) {
-    if ((timing.pinned | (timing.closed ? timing.pinned_closed : 0u)) & (1u << k)) {
+    if ((timing.closed ? timing.pinned_closed : 0u) & (1u << k)) {
       t->ffe[k] = timing.ffe_before[k];
     } else if (timing.ffe_extra_shift > 0) {
       t->ffe[k] = timing.ffe_before[k] + ldexp(t->ffe[k] - timing.ffe_before[k], -timing.ffe_extra_shift);
@@ -1018,9 +1052,9 @@ static void timing_pair_done(struct hek_model *m, void *user, long long n, int t
   u = llround(timing.last_u[timing.detector]) + timing.offset;
   if (timing.loop_on < 0) u = -u;
   if (timing.exact) {
-    /* no truncation anywhere: pacc is in units of u * 2^-ki */
+    /* no truncation anywhere, and a KP_SHIFT above KI_SHIFT counts as equal to it */
     int kp_now = !timing.closed && timing.kp_open >= 0 ? timing.kp_open : kp;
-    long long proportional = kp_now <= ki ? u * (1LL << (ki - kp_now)) : shift_down(u, kp_now - ki);
+    long long proportional = kp_now <= ki ? u * (1LL << (ki - kp_now)) : u;
     if (timing.closed && n - t->eq_first >= timing.integ_hold) {
       timing.integ = saturate(timing.integ + u, timing.integ_bits);
     }
@@ -1043,10 +1077,10 @@ static void timing_pair_done(struct hek_model *m, void *user, long long n, int t
   }
   if (timing.pacc >= threshold) {
     timing.pacc -= threshold;
-    timing.pending = 1;
+    timing_due(n, 1);
   } else if (timing.pacc <= -threshold) {
     timing.pacc += threshold;
-    timing.pending = -1;
+    timing_due(n, -1);
   }
 }
 
@@ -1057,7 +1091,6 @@ static void timing_converge_start(struct hek_model *m, void *user) {
   timing.closed_at = -1;
   timing.integ = 0;
   timing.pacc = 0;
-  timing.pending = 0;
 }
 
 void hek_twin_timing_config(int loop_on, int symmetric_pairs, long long hold_symbols) {
@@ -1067,7 +1100,7 @@ void hek_twin_timing_config(int loop_on, int symmetric_pairs, long long hold_sym
   timing.hold_symbols = hold_symbols;
   timing.integ = 0;
   timing.pacc = 0;
-  timing.pending = 0;
+  memset(timing.due, 0, sizeof(timing.due));
   timing.later = 0;
   timing.earlier = 0;
   t->schedule.hooks.slot_start = timing_slot_start;
@@ -1085,7 +1118,9 @@ void hek_twin_timing_option(const char *key, double value) {
   } else if (strcmp(key, "step_bits") == 0) {
     timing.step_bits = (int)value;
   } else if (strcmp(key, "pinned") == 0) {
-    timing.pinned = (unsigned)value;
+    slave_ffe.fixed_mask = (long long)value;
+  } else if (strcmp(key, "pre_value") == 0) {
+    slave_ffe.precursor = value;
   } else if (strcmp(key, "integ_hold") == 0) {
     timing.integ_hold = (long long)value;
   } else if (strcmp(key, "integ_raw") == 0) {
@@ -1112,10 +1147,16 @@ void hek_twin_timing_option(const char *key, double value) {
     timing.kp_open = (int)value;
   } else if (strcmp(key, "pinned_closed") == 0) {
     timing.pinned_closed = (unsigned)value;
+  } else if (strcmp(key, "step_slots") == 0) {
+    timing.step_slots = (int)value;
   } else if (strcmp(key, "ffe_extra_shift") == 0) {
     timing.ffe_extra_shift = (int)value;
   } else {
     fprintf(stderr, "hek_twin: unknown timing option %s\n", key);
+    abort();
+  }
+  if (timing.step_slots < 1 || timing.step_slots >= HEK_STEP_RING) {
+    fprintf(stderr, "hek_twin: step_slots %d out of range\n", timing.step_slots);
     abort();
   }
   if (timing.detector < 0 || timing.detector >= DETECTOR_COUNT) {
@@ -1124,23 +1165,24 @@ void hek_twin_timing_option(const char *key, double value) {
   }
 }
 
-/* A due step goes out in slot cycle 2, at most one per slot. */
+/* A due step goes out in slot cycle 2 of its slot, whatever the phase by then. */
 void hek_twin_cycle_step(int adc_strobe, int adc_data, int pcs_symbol, int *pi_step, int *pi_dir) {
   struct hek_twin *t = the_twin();
+  long long slot = t->schedule.slot;
   int step_cycle = t->schedule.slot_running && t->schedule.slot_cycle == 2;
+  int i = (int)(slot & (HEK_STEP_RING - 1));
   hek_m_cycle(&t->schedule, adc_strobe, adc_data, pcs_symbol);
   *pi_step = 0;
   *pi_dir = 0;
-  if (!timing_active(&t->schedule)) timing.pending = 0;
-  if (step_cycle && timing.pending != 0) {
+  if (step_cycle && timing.due[i] != 0 && timing.due_slot[i] == slot) {
     *pi_step = 1;
-    *pi_dir = timing.pending < 0;
-    if (timing.pending > 0) {
+    *pi_dir = timing.due[i] < 0;
+    if (timing.due[i] > 0) {
       timing.later++;
     } else {
       timing.earlier++;
     }
-    timing.pending = 0;
+    timing.due[i] = 0;
   }
 }
 

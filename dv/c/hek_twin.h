@@ -93,25 +93,36 @@ int hek_twin_slicer(long long n, double *q, int *d);
 double hek_twin_ffe_tap(int i);
 double hek_twin_dfe_tap(int i);
 
-/* The twin's own timing loops for studies; the specified loop is in the
- * reference model, whose steps the twin follows by default. Call after
- * hek_twin_reset. loop_on runs the study loop in CONVERGE and DATA
- * when ROLE is 1 and TIMING_FREEZE is clear, from hold_symbols after the
- * first CONVERGE slot (loop_on < 0 inverts the detector, for the study);
- * symmetric_pairs > 0 removes the antisymmetric part of
- * each FFE update over that many tap pairs around FFE_MAIN. Drive the twin
- * with hek_twin_cycle_step, which also returns its pi_step and pi_dir. */
+/* Slave-mode timing loop of the twin. Call after hek_twin_reset. loop_on runs
+ * the loop in CONVERGE and DATA when ROLE is 1 and TIMING_FREEZE is clear,
+ * from hold_symbols after the first CONVERGE slot (HEK_TWIN_LOOP_FIRST in the
+ * specification; loop_on < 0 inverts the detector, for the study), and a step
+ * due from symbol n goes out in slot cycle 2 of slot n + 3. symmetric_pairs > 0
+ * removes the antisymmetric part of each FFE update over that many tap pairs
+ * around FFE_MAIN. Drive the twin with hek_twin_cycle_step, which also returns
+ * its pi_step and pi_dir. Without options the loop is the specified one
+ * (Mueller-Mueller on q, integ of 22 bits, pacc of 32 bits, a step per
+ * 2^(14 + KI_SHIFT)). In slave mode the FFE follows the specified rule whether
+ * or not the loop runs: the taps ahead of FFE_MAIN take no update and
+ * f[FFE_MAIN - 2] starts at -3/32. */
+#define HEK_TWIN_LOOP_FIRST 256
 void hek_twin_timing_config(int loop_on, int symmetric_pairs, long long hold_symbols);
 void hek_twin_cycle_step(int adc_strobe, int adc_data, int pcs_symbol, int *pi_step, int *pi_dir);
 void hek_twin_timing_state(double *integ, double *pacc, long long *later, long long *earlier);
 
-/* Study options of the loop: "detector" (Mueller-Muller on 0 q, 1 q before
- * the b[1] feedback, 2 the FFE output z, all in q units, or 3 the precursor
- * alone, -d[m] * err[m - 1]), "integ_bits" (saturation width of the
- * integral register, 0 none), "pacc_bits" (of the phase accumulator), "step_bits"
- * (a step when the accumulator reaches +-2^step_bits), "pinned" (mask of FFE
- * taps that keep their start value) and "ffe_extra_shift" (every FFE update
- * scaled by a further 2^-shift). Unknown keys abort. */
+/* Study options of the loop and the slave's FFE: "detector" (Mueller-Muller
+ * on 0 q, 1 q before the b[1] feedback, 2 the FFE output z, all in q units, or
+ * 3 the precursor alone, -d[m] * err[m - 1]), "exact" (1, the specified loop;
+ * 0 the older form with integ += u >> KI and pacc += (u >> KP) + integ, one
+ * step per 2^step_bits), "integ_bits" (saturation width of the integral
+ * register, 0 none), "pacc_bits" (of the phase accumulator), "step_bits" (a
+ * step when the accumulator reaches +-2^(step_bits + KI_SHIFT), or
+ * +-2^step_bits with exact 0), "pinned" (mask of the slave's FFE taps that take
+ * no update, -1 for those ahead of FFE_MAIN), "pre_value" (the slave's
+ * f[FFE_MAIN - 2] at m_c, 0 for none), "step_slots" (slots from a symbol to
+ * its step, 1 to 3, 3 as specified) and "ffe_extra_shift" (every FFE update
+ * scaled by a further 2^-shift). "pinned" and "pre_value" keep their values
+ * through hek_twin_reset. Unknown keys abort. */
 void hek_twin_timing_option(const char *key, double value);
 
 /* mean of each detector's output over the symbols since the last restart
@@ -127,12 +138,11 @@ long long hek_twin_detector_means(double mean[4], int restart);
  * "gardner_in_shift" s uses floor(r >> s) inputs and drops the /16,
  * "gardner_sign" 1 takes 16 * r[n-1][1] * sgn(r[n-1][0] - r[n][0]) and
  * "gardner_variant" 1 the samples half a symbol later. "offset" is added to
- * every detector output. "exact" 1 runs the loop without truncation:
- * integ += u, pacc += u * 2^(KI - KP) + integ, one step per 2^(step_bits + KI).
- * "close_mse" and "close_count" hold the integrator (and, with "open_prop"
- * 0, the proportional path) until the twin's MSE has stayed below
- * close_mse for close_count symbols, "kp_open" is the proportional shift
- * before that, and "pinned_closed" a mask of FFE taps held from then on. */
+ * every detector output. "close_mse" and "close_count" hold the integrator
+ * (and, with "open_prop" 0, the proportional path) until the twin's MSE has
+ * stayed below close_mse for close_count symbols, "kp_open" is the
+ * proportional shift before that, and "pinned_closed" a mask of FFE taps held
+ * from then on. */
 long long hek_twin_detector_means_all(double *mean, int count, int restart);
 
 /* symbol at which the loop closed, -1 before */

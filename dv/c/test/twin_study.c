@@ -228,6 +228,7 @@ static void parse_options(int argc, char **argv) {
   opt.main_rule = HEK_TWIN_MAIN_SPEC;
   opt.main_pairs = HEK_TWIN_MAIN_PAIRS;
   opt.main_hold = HEK_TWIN_MASTER_HOLD;
+  opt.hold = HEK_TWIN_LOOP_FIRST;
   for (i = 1; i < argc; i++) {
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
     if (value == NULL) usage();
