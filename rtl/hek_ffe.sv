@@ -2,8 +2,8 @@
 // The taps sit in two rotating banks of eight words, even taps on the phase-1 samples and
 // odd taps on the phase-0 samples, each bank with its own multiplier and LMS adder. The
 // arrival of a pair's phase-1 sample starts an 8-cycle pass in which every word passes the
-// head once, feeding the multiplier, and returns to the tail updated by err[m-2]. The
-// multipliers are idle in that arrival cycle, so they form the timing detector's product.
+// head once, feeding the multiplier, and returns to the tail updated by err[m-2]. In slave
+// mode the taps ahead of the main tap stay at their start values.
 module hek_ffe
   import hek_pkg::*;
 (
@@ -15,7 +15,7 @@ module hek_ffe
     input  hek_slicer_t                      slicer_i,
     input  hek_coef_req_t                    coef_req_i,
     output hek_ffe_out_t                     ffe_o,
-    output hek_detector_t                    detector_o,
+    output hek_measure_t                     measure_o,
     output logic          [GearAgeWidth-1:0] age_o,
     input  hek_sym_t                         measure_sign_i,
     input  hek_mul_req_t                     mul_req_i,
@@ -30,9 +30,7 @@ module hek_ffe
   localparam int unsigned HeadWidth = $clog2(BankWords);
   localparam int unsigned TapIndexWidth = $clog2(NumFfeTaps);
   localparam int unsigned LmsLag = 2;
-  localparam int unsigned DetectorShift = 4;
   localparam int unsigned AgeLowWidth = $clog2(ActivityWindow);
-  localparam int unsigned DetectorWidth = $bits(hek_detector_t) - 3;
   localparam int unsigned HistDepth = BankWords + LmsLag;
   localparam int unsigned ProductWidth = EqWidth + FfeCoefWidth;
   localparam int unsigned PairWidth = ProductWidth + 1;
@@ -40,6 +38,7 @@ module hek_ffe
   localparam int unsigned OutShift = 12;
   localparam int unsigned UpdateWidth = FfeWordWidth + 1;
   localparam int unsigned UnitTapBit = 18;
+  localparam int unsigned PrecursorLag = 2;
   localparam int unsigned ErrQueueDepth = 2;
   localparam int unsigned ErrCountWidth = 2;
   localparam int unsigned IdleWait = 7;
@@ -47,6 +46,8 @@ module hek_ffe
 
   localparam logic signed [FfeWordWidth-1:0] WordZero = '0;
   localparam logic signed [FfeWordWidth-1:0] UnitTap = FfeWordWidth'(1) << UnitTapBit;
+  // -3/32, the first precursor of the line at the slave's lock point
+  localparam logic signed [FfeWordWidth-1:0] PrecursorStart = -(FfeWordWidth'(3) << 13);
   localparam logic signed [FfeWordWidth-1:0] WordMax = $signed({1'b0, {(FfeWordWidth - 1) {1'b1}}});
   localparam logic signed [FfeWordWidth-1:0] WordMin = $signed({1'b1, {(FfeWordWidth - 1) {1'b0}}});
   localparam logic signed [FfeOutWidth-1:0] OutMax = $signed({1'b0, {(FfeOutWidth - 1) {1'b1}}});
@@ -285,16 +286,22 @@ module hek_ffe
   logic signed [UpdateWidth-1:0] update_sum[NumBanks];
   logic updating;
   logic start_values_q;
+  logic slave_q;
   logic [TapIndexWidth-1:0] main_tap_q;
+  logic [TapIndexWidth-1:0] precursor_tap;
+  logic precursor_start;
+  logic fixed_tap[NumBanks];
   logic reload;
   logic main_tap_move;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_values_q <= 1'b1;
+      slave_q <= 1'b0;
       main_tap_q <= CfgReset.ffe_main;
     end else if (ctl_i.converge_start) begin
       start_values_q <= 1'b1;
+      slave_q <= ctl_i.role;
       main_tap_q <= cfg_i.ffe_main;
     end else if (reload) begin
       start_values_q <= 1'b1;
@@ -303,6 +310,19 @@ module hek_ffe
       end
     end else if (pass_end) begin
       start_values_q <= 1'b0;
+    end
+  end
+
+  // slave precursor taps
+  // Taps ahead of the main tap take no update in slave mode, and f[M-2] starts at -3/32.
+  // Otherwise the FFE could zero the first precursor at any sampling phase, and the
+  // timing loop, which locks where that precursor is zero, would lose its hold.
+  assign precursor_tap = main_tap_q - TapIndexWidth'(PrecursorLag);
+  assign precursor_start = slave_q && main_tap_q >= TapIndexWidth'(PrecursorLag);
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      fixed_tap[bank] = slave_q && {head_q, bank[0]} < main_tap_q;
     end
   end
 
@@ -346,7 +366,12 @@ module hek_ffe
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       head_word[bank] = bank_q[bank][0];
       if (start_values_q) begin
-        head_word[bank] = main_tap_q == {head_q, bank[0]} ? UnitTap : WordZero;
+        head_word[bank] = WordZero;
+        if (main_tap_q == {head_q, bank[0]}) begin
+          head_word[bank] = UnitTap;
+        end else if (precursor_start && precursor_tap == {head_q, bank[0]}) begin
+          head_word[bank] = PrecursorStart;
+        end
       end
       multiply_sample[bank] = history_q[bank][0] & $signed({EqWidth{multiply_live_q}});
       update_sample[bank] = history_q[bank][LmsLag] & $signed({EqWidth{update_live_q}});
@@ -360,7 +385,7 @@ module hek_ffe
           (update_delta[bank] ^ $signed({UpdateWidth{!update_raise[bank]}})) +
           UpdateWidth'($signed({1'b0, !update_raise[bank]}));
       tail_word[bank] = head_word[bank];
-      if (updating) begin
+      if (updating && !fixed_tap[bank]) begin
         tail_word[bank] = sat_word(update_sum[bank]);
       end
     end
@@ -378,59 +403,24 @@ module hek_ffe
   end
 
   // multiply both banks and add, then accumulate
-  // The insert cycle leaves the multipliers free, so we form the timing detector's
-  // b * (a - c) there, with a = r[m-1][0], b = r[m-1][1] and c = r[m][0]. It is taken as
-  // a*b + ~c*b + b, because a subtractor in front of the multipliers would lengthen
-  // their path.
   logic signed [FfeCoefWidth-1:0] coef[NumBanks];
   logic signed [EqWidth-1:0] factor[NumBanks];
-  logic signed [EqWidth-1:0] detector_a;
-  logic signed [EqWidth-1:0] detector_b;
-  logic signed [EqWidth-1:0] detector_extra;
   logic signed [PairWidth-1:0] product_q;
-  logic detector_valid_q;
-  logic detector_live_q;
-
-  // r[m_c - 1] reads as zero. The flag is a flop rather than a compare of age_q, which
-  // would sit in front of the multipliers.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      detector_live_q <= 1'b0;
-    end else if (ctl_i.converge_start) begin
-      detector_live_q <= 1'b0;
-    end else if (pass_end) begin
-      detector_live_q <= 1'b1;
-    end
-  end
-
-  // We mask a as well, although b = 0 already zeroes the product. The history is not reset,
-  // and an unwritten word times zero still reads as unknown in a four-state simulation.
-  assign detector_a = history_q[1][LmsLag] & $signed({EqWidth{detector_live_q}});
-  assign detector_b = history_q[0][LmsLag] & $signed({EqWidth{detector_live_q}});
 
   always_comb begin
     coef[0] = $signed(head_word[0][FfeWordWidth-1-:FfeCoefWidth]);
     coef[1] = $signed(head_word[1][FfeWordWidth-1-:FfeCoefWidth]);
     factor[0] = multiply_sample[0];
     factor[1] = multiply_sample[1];
-    detector_extra = '0;
-    // selected by pass_q alone, as product_q loads only in a pass or an insert cycle
-    if (!pass_q) begin
-      coef[0] = FfeCoefWidth'(detector_a);
-      coef[1] = FfeCoefWidth'(~phase0_q);
-      factor[0] = detector_b;
-      factor[1] = detector_b;
-      detector_extra = detector_b;
-    end
     // the echo tail's loan, only ever outside CONVERGE and DATA
     if (mul_req_i.valid) begin
       coef[0] = mul_req_i.a0;
       coef[1] = mul_req_i.a1;
       factor[0] = mul_req_i.b0;
       factor[1] = mul_req_i.b1;
-      detector_extra = '0;
     end
   end
+
   logic product_valid_q;
   logic product_first_q;
   logic product_last_q;
@@ -442,27 +432,15 @@ module hek_ffe
   logic out_data_q;
 
   always_ff @(posedge clk_i) begin
-    if (pass_q || insert || mul_req_i.valid) begin
+    if (pass_q || mul_req_i.valid) begin
       product_q <= PairWidth'(coef[0]) * PairWidth'(factor[0])
-          + PairWidth'(coef[1]) * PairWidth'(factor[1]) + PairWidth'(detector_extra);
+          + PairWidth'(coef[1]) * PairWidth'(factor[1]);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      detector_valid_q <= 1'b0;
-    end else begin
-      detector_valid_q <= insert;
-    end
-  end
-
-  assign detector_o.valid = detector_valid_q;
-  assign detector_o.measure = measure_q && eq_i.valid;
-  assign detector_o.carry = detector_o.measure && measure_negate;
-  assign detector_o.value = measure_q ? DetectorWidth'(measure_term) : $signed(
-      product_q[DetectorShift+:DetectorWidth]
-  );
-
+  assign measure_o.valid = measure_q && eq_i.valid;
+  assign measure_o.carry = measure_o.valid && measure_negate;
+  assign measure_o.value = measure_term;
 
   assign mul_sum_o = product_q;
 
@@ -567,13 +545,9 @@ module hek_ffe
   `HEK_ASSERT(a_insert_at_word0, insert |-> !pass_q && head_q == '0)
   `HEK_ASSERT(a_pair_order, pair_in |-> phase0_waiting_q)
   `HEK_ASSERT(a_one_pair_deferred, pair_in |-> !deferred_q)
-  `HEK_ASSERT(a_detector_live, detector_live_q == (age_q != '0))
   `HEK_ASSERT(a_multiply_live, multiply_live_q == (age_q >= GearAgeWidth'(head_q)))
   `HEK_ASSERT(a_update_live,
               update_live_q == (age_q >= GearAgeWidth'(head_q) + GearAgeWidth'(LmsLag)))
-  `HEK_ASSERT(
-      a_detector_fits,
-      insert |=> product_q[PairWidth-1:DetectorShift+DetectorWidth-1] == '0 || product_q[PairWidth-1:DetectorShift+DetectorWidth-1] == '1)
   `HEK_ASSERT(a_err_in_time,
               insert && !ctl_i.converge_start |-> err_count_q != '0 || slicer_i.valid)
   `HEK_ASSERT(a_err_queue_room,

@@ -58,6 +58,8 @@ package hek_pkg;
   localparam int unsigned MasterHoldSymbols = 8192;
   localparam int unsigned MasterMeasurePairs = 256;
   localparam int unsigned MasterMeasureFirst = MasterHoldSymbols - MasterMeasurePairs;
+  // the slave's timing loop runs from this symbol after m_c
+  localparam int unsigned TimingStartSymbols = 256;
   // the master's FFE and DFE gears start where the slave's would after its own hold
   localparam int unsigned MasterGearOffset = MasterHoldSymbols - EqHoldSymbols;
 
@@ -419,14 +421,13 @@ package hek_pkg;
     return role ? '0 : GearAgeWidth'(MasterGearOffset);
   endfunction
 
-  // from hek_ffe to hek_timing: the detector product u = (b * (a - c)) >>> 4, or in
-  // master mode a term of the main tap's phase measurement, value plus carry
+  // from hek_ffe to hek_timing in master mode: a term of the main tap's phase
+  // measurement, value plus carry, which the loop's idle integrator sums
   typedef struct packed {
     logic valid;
-    logic measure;
     logic carry;
-    logic signed [2*EqWidth-4:0] value;
-  } hek_detector_t;
+    logic signed [EqWidth-1:0] value;
+  } hek_measure_t;
 
   // The echo tail borrows the FFE's two multipliers from PROBE to LOAD. Each product
   // is a[i] * b[i], and the FFE returns their sum a cycle after a valid request.

@@ -1,36 +1,40 @@
 // Phase interpolator steps from firmware requests and from the slave-mode timing loop.
-// A Gardner detector on the equalizer input drives a second-order loop once per symbol,
-// and each 2^(14 + KI_SHIFT) of accumulated phase becomes one step in cycle 2 of the
-// second slot after the symbol's own. hek_ffe forms the detector product on one of its
-// multipliers in the cycle that its pair arrives, and the loop spends the next four cycles
-// on the update, so that each cycle holds only a short adder.
+// A Mueller-Mueller detector on the slicer input and the decisions drives a second-order
+// loop once per symbol, and each 2^(14 + KI_SHIFT) of accumulated phase becomes one step
+// in cycle 2 of the third slot after the symbol's own. Symbol m leaves the slicer in slot
+// m + 2, and the loop spends three cycles on it, so that its step is ready in time even
+// for a pair that the FFE held back behind a cut slot.
 module hek_timing
   import hek_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  hek_slot_t     slot_i,
-    input  hek_ctl_t      ctl_i,
-    input  hek_cfg_t      cfg_i,
-    input  hek_cmd_t      cmd_i,
-    input  hek_detector_t detector_i,
-    output hek_sym_t      measure_sign_o,
-    output logic          pi_step_o,
-    output logic          pi_dir_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  hek_slot_t                        slot_i,
+    input  hek_ctl_t                         ctl_i,
+    input  hek_cfg_t                         cfg_i,
+    input  hek_cmd_t                         cmd_i,
+    // the loop reads q, d and their valid
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hek_slicer_t                      slicer_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [GearAgeWidth-1:0] age_i,
+    input  hek_measure_t                     measure_i,
+    output hek_sym_t                         measure_sign_o,
+    output logic                             pi_step_o,
+    output logic                             pi_dir_o
 );
 
   `include "hek_assert.svh"
 
-  localparam int unsigned DetectorWidth = $bits(hek_detector_t) - 3;
+  localparam int unsigned DetectorWidth = SlicerWidth;
   localparam int unsigned IntegWidth = 22;
   localparam int unsigned PaccWidth = 32;
   localparam int unsigned GainMax = 15;
-  localparam int unsigned ShiftedWidth = DetectorWidth + GainMax;
+  localparam int unsigned ShiftedWidth = SlicerWidth + GainMax;
   localparam int unsigned TermWidth = PaccWidth + 1;
-  localparam int unsigned LowWidth = 17;
-  localparam int unsigned HighWidth = PaccWidth + 3 - LowWidth;
-  localparam int unsigned CarryWidth = 2;
+  localparam int unsigned SumWidth = PaccWidth + 3;
   localparam int unsigned StepExpBase = 14;
+  localparam int unsigned QueueDepth = 3;
   localparam logic DirLater = 1'b0;
   localparam logic DirEarlier = 1'b1;
 
@@ -39,7 +43,7 @@ module hek_timing
   typedef logic signed [PaccWidth-1:0] pacc_t;
   typedef logic signed [ShiftedWidth-1:0] shifted_t;
   typedef logic signed [TermWidth-1:0] term_t;
-  typedef logic signed [HighWidth-1:0] high_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
 
   localparam integ_t IntegMax = integ_t'(2 ** (IntegWidth - 1) - 1);
   localparam integ_t IntegMin = integ_t'(-(2 ** (IntegWidth - 1)));
@@ -48,77 +52,166 @@ module hek_timing
 
   logic step_cycle;
   logic slot_end;
-  logic loop_update;
+  logic symbol_in;
+  logic symbol_q;
+  logic loop_run;
+  logic run_q;
+  logic adjust_q;
 
-  assign step_cycle  = slot_i.slot_cycle == 4'(DacCycle);
-  assign slot_end    = slot_i.strobe && slot_i.phase;
-  assign loop_update = detector_i.valid;
+  assign step_cycle = slot_i.slot_cycle == 4'(DacCycle);
+  assign slot_end   = slot_i.strobe && slot_i.phase;
+  assign symbol_in  = slicer_i.valid;
 
   // Loop configuration
-  // The freeze bit and the gains are taken at the phase-1 strobe that completes the pair,
-  // which comes before the update of its symbol and after that of the symbol before.
-  logic [3:0] gain;
-  logic run_q;
-  logic [3:0] gain_q;
-  logic [3:0] ki_shift_q;
+  // ROLE, TIMING_FREEZE and the gains of symbol m are those at the phase-1 strobe of its
+  // pair, but the symbol reaches the loop only after the strobe of the next pair. The
+  // settings of each equalizer pair therefore wait in a queue, oldest at the head, until
+  // its symbol is done with them. Three places are needed when an extra strobe ends a
+  // slot early, before the symbol two pairs back is done.
+  typedef struct packed {
+    logic run;
+    logic [3:0] gain;
+    logic [3:0] ki_shift;
+  } loop_cfg_t;
 
-  assign gain = cfg_i.ki_shift > cfg_i.kp_shift ? cfg_i.ki_shift - cfg_i.kp_shift : '0;
+  logic pair_end;
+  logic symbol_done;
+  logic [1:0] queued_q;
+  logic [1:0] queued_left;
+  loop_cfg_t pair_cfg;
+  loop_cfg_t symbol_cfg;
+  loop_cfg_t cfg_queue_q[QueueDepth];
+
+  assign pair_end = slot_end && (ctl_i.phase == PhConverge || ctl_i.phase == PhData);
+  assign pair_cfg.run = ctl_i.role && !cfg_i.timing_freeze;
+  assign pair_cfg.gain = cfg_i.ki_shift > cfg_i.kp_shift ? cfg_i.ki_shift - cfg_i.kp_shift : '0;
+  assign pair_cfg.ki_shift = cfg_i.ki_shift;
+
+  // a symbol whose loop does not run is done a cycle after it arrives, else after its step
+  assign symbol_done = (symbol_q && !run_q) || adjust_q;
+  assign queued_left = queued_q - 2'(symbol_done);
+  assign symbol_cfg = cfg_queue_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q      <= 1'b0;
-      gain_q     <= CfgReset.ki_shift - CfgReset.kp_shift;
-      ki_shift_q <= CfgReset.ki_shift;
-    end else if (slot_end) begin
-      run_q      <= !cfg_i.timing_freeze;
-      gain_q     <= gain;
-      ki_shift_q <= cfg_i.ki_shift;
+      queued_q <= '0;
+      cfg_queue_q <= '{default: '0};
+    end else begin
+      queued_q <= queued_left + 2'(pair_end);
+      if (symbol_done) begin
+        cfg_queue_q[0] <= cfg_queue_q[1];
+        cfg_queue_q[1] <= cfg_queue_q[2];
+      end
+      if (pair_end) begin
+        cfg_queue_q[queued_left] <= pair_cfg;
+      end
+    end
+  end
+
+  // Loop stages
+  // The integrator takes u in the cycle that symbol m leaves the slicer, the phase sum
+  // follows in the next cycle and the step in the third. age_i counts m + 1 - m_c then.
+  logic started;
+
+  assign started  = age_i > GearAgeWidth'(TimingStartSymbols);
+  assign loop_run = symbol_in && symbol_cfg.run && started;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      symbol_q <= 1'b0;
+      run_q    <= 1'b0;
+      adjust_q <= 1'b0;
+    end else begin
+      symbol_q <= symbol_in;
+      run_q    <= loop_run;
+      adjust_q <= run_q;
+    end
+  end
+
+  // Detector
+  // u = d[m-1] * q[m] - d[m] * q[m-1], each product a selection with its negation taken as
+  // the complement and a carry. A decision is nonzero only beyond half the slicer level, so
+  // abs(u) stays below 2^19 and u fits the word that holds q[m-1]. That word keeps u for the
+  // phase sum and takes q[m] at its end, which the slicer holds until the next symbol at
+  // least nine cycles on.
+  logic signed [SlicerWidth-1:0] held_q;
+  hek_sym_t d_before_q;
+  logic signed [SlicerWidth-1:0] late_term;
+  logic signed [SlicerWidth-1:0] early_term;
+  logic late_carry;
+  logic early_carry;
+  detector_t detector;
+
+  always_comb begin
+    late_term = '0;
+    late_carry = 1'b0;
+    if (d_before_q == 2'sd1) begin
+      late_term = slicer_i.q;
+    end else if (d_before_q == -2'sd1) begin
+      late_term  = ~slicer_i.q;
+      late_carry = 1'b1;
+    end
+    early_term = '0;
+    early_carry = 1'b0;
+    if (slicer_i.d == 2'sd1) begin
+      early_term  = ~held_q;
+      early_carry = 1'b1;
+    end else if (slicer_i.d == -2'sd1) begin
+      early_term = held_q;
+    end
+    detector = late_term + early_term + DetectorWidth'($signed({1'b0, late_carry}))
+        + DetectorWidth'($signed({1'b0, early_carry}));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q     <= '0;
+      d_before_q <= 2'sd0;
+    end else begin
+      if (loop_run) begin
+        held_q <= detector;
+      end else if (symbol_q) begin
+        held_q <= slicer_i.q;
+      end
+      if (symbol_q) begin
+        d_before_q <= slicer_i.d;
+      end
     end
   end
 
   // Loop filter
-  // An update runs in four cycles inside slot m + 1. The first updates integ and keeps
-  // the detector value, the next two add the three terms in a low and a high half,
-  // and the last takes off the step threshold. Between the halves pacc_q holds the new
-  // low bits above the old high bits.
-  logic loop_run;
+  // In the step cycle the adder of the phase sum takes 2^e off pacc towards zero.
   logic measure_run;
-  logic low_q;
-  logic high_q;
-  logic adjust_q;
   logic loop_fire;
   logic loop_later;
   logic loop_earlier;
   logic [4:0] step_exp;
-  detector_t detector;
+  detector_t integ_term;
   integ_t integ_q;
   integ_t integ_d;
   pacc_t pacc_q;
-  pacc_t pacc_d;
   logic [PaccWidth-1:0] step_mask;
+  logic pacc_negative;
   logic [PaccWidth-1:0] pacc_bits;
-  pacc_t step_adjust;
   logic signed [IntegWidth:0] integ_full;
   shifted_t shifted;
   logic shifted_over;
-  detector_t detector_q;
   term_t term;
-  logic [LowWidth+CarryWidth-1:0] low_full;
-  logic [CarryWidth-1:0] carry_q;
-  high_t high_sum;
+  term_t sum_term;
+  integ_t sum_integ;
+  sum_t pacc_full;
   pacc_t pacc_sum;
 
-  assign loop_run = loop_update && ctl_i.role && run_q;
-  assign measure_run = detector_i.measure && !ctl_i.role;
-  assign detector = detector_i.value;
-  assign step_exp = 5'(StepExpBase) + 5'(ki_shift_q);
+  assign measure_run = measure_i.valid && !ctl_i.role;
+  assign step_exp = 5'(StepExpBase) + 5'(symbol_cfg.ki_shift);
   // ones from the step bit up, which is -2^(14 + KI_SHIFT)
   assign step_mask = {PaccWidth{1'b1}} << step_exp;
 
-  // integrator
+  // integrator, which sums the main tap measurement of hek_ffe in master mode
   always_comb begin
-    integ_full = (IntegWidth + 1)'(integ_q) + (IntegWidth + 1)'(detector)
-        + (IntegWidth + 1)'($signed({1'b0, detector_i.carry}));
+    integ_term = measure_run ? DetectorWidth'(measure_i.value) : detector;
+    integ_full = (IntegWidth + 1)'(integ_q) + (IntegWidth + 1)'(integ_term)
+        + (IntegWidth + 1)'($signed({1'b0, measure_run && measure_i.carry}));
     if (integ_full > (IntegWidth + 1)'(IntegMax)) begin
       integ_d = IntegMax;
     end else if (integ_full < (IntegWidth + 1)'(IntegMin)) begin
@@ -128,84 +221,37 @@ module hek_timing
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (loop_run) begin
-      detector_q <= detector;
-    end
-  end
-
-  // proportional term
-  // A term of 2^32 or more saturates pacc whatever the other two terms are, so the halves
-  // take it clipped to 33 bits, sign included, and a flag.
+  // phase sum and step
+  // A term of 2^32 or more saturates pacc whatever the other two terms are, so the sum
+  // takes it clipped to 33 bits, sign included, and a flag. For the step, -2^e is the
+  // mask and +2^e its complement plus one.
   always_comb begin
-    shifted = shifted_t'(detector_q) <<< gain_q;
-    shifted_over = $unsigned(shifted[ShiftedWidth-1:PaccWidth]) !=
+    shifted = shifted_t'(held_q) <<< symbol_cfg.gain;
+    shifted_over = run_q && $unsigned(shifted[ShiftedWidth-1:PaccWidth]) !=
         {(ShiftedWidth - PaccWidth) {shifted[ShiftedWidth-1]}};
     term = $signed({shifted[ShiftedWidth-1], shifted[TermWidth-2:0]});
-  end
-
-  // low half of the sum
-  assign low_full = {{CarryWidth{1'b0}}, pacc_q[LowWidth-1:0]}
-      + {{CarryWidth{1'b0}}, term[LowWidth-1:0]} + {{CarryWidth{1'b0}}, integ_q[LowWidth-1:0]};
-
-  always_ff @(posedge clk_i) begin
-    if (low_q) begin
-      carry_q <= low_full[LowWidth+:CarryWidth];
-    end
-  end
-
-  // high half and saturation
-  // The low half is below 2^17, so the high half alone shows whether the sum leaves the
-  // 32-bit range.
-  always_comb begin
-    high_sum = high_t'($signed(pacc_q[PaccWidth-1:LowWidth])) +
-        high_t'($signed(term[TermWidth-1:LowWidth])) +
-        high_t'($signed(integ_q[IntegWidth-1:LowWidth])) + high_t'($signed({1'b0, carry_q}));
+    pacc_negative = pacc_q < 0;
+    sum_term = run_q ? term : TermWidth'($signed(step_mask ^ {PaccWidth{pacc_negative}}));
+    sum_integ = run_q ? integ_q : IntegWidth'($signed({1'b0, pacc_negative}));
+    pacc_full = SumWidth'(pacc_q) + SumWidth'(sum_term) + SumWidth'(sum_integ);
     if (shifted_over) begin
       pacc_sum = term[TermWidth-1] ? PaccMin : PaccMax;
-    end else if (high_sum > high_t'(PaccMax >>> LowWidth)) begin
+    end else if (pacc_full > SumWidth'(PaccMax)) begin
       pacc_sum = PaccMax;
-    end else if (high_sum < high_t'(PaccMin >>> LowWidth)) begin
+    end else if (pacc_full < SumWidth'(PaccMin)) begin
       pacc_sum = PaccMin;
     end else begin
-      pacc_sum = $signed({high_sum[PaccWidth-LowWidth-1:0], pacc_q[LowWidth-1:0]});
+      pacc_sum = pacc_t'(pacc_full);
     end
   end
 
-  // threshold
   // pacc >= 2^e has a one from bit e up, and pacc <= -2^e a zero there or equals -2^e
   always_comb begin
     pacc_bits = $unsigned(pacc_q);
-    loop_later = !pacc_bits[PaccWidth-1] && (pacc_bits & step_mask) != '0;
-    loop_earlier = pacc_bits[PaccWidth-1] && ((~pacc_bits & step_mask) != '0
+    loop_later = !pacc_negative && (pacc_bits & step_mask) != '0;
+    loop_earlier = pacc_negative && ((~pacc_bits & step_mask) != '0
         || (pacc_bits & ~step_mask) == '0);
-    if (loop_later) begin
-      step_adjust = $signed(step_mask);
-    end else if (loop_earlier) begin
-      step_adjust = -$signed(step_mask);
-    end else begin
-      step_adjust = '0;
-    end
     loop_fire = adjust_q && (loop_later || loop_earlier);
-
-    pacc_d = pacc_q + step_adjust;
-    if (low_q) begin
-      pacc_d = $signed({pacc_q[PaccWidth-1:LowWidth], low_full[LowWidth-1:0]});
-    end else if (high_q) begin
-      pacc_d = pacc_sum;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      low_q    <= 1'b0;
-      high_q   <= 1'b0;
-      adjust_q <= 1'b0;
-    end else begin
-      low_q    <= loop_run;
-      high_q   <= low_q;
-      adjust_q <= high_q;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,14 +265,13 @@ module hek_timing
       if (loop_run || measure_run) begin
         integ_q <= integ_d;
       end
-      if (low_q || high_q || adjust_q) begin
-        pacc_q <= pacc_d;
+      if (run_q || loop_fire) begin
+        pacc_q <= pacc_sum;
       end
     end
   end
 
-  // In master mode the loop never runs, so the integrator sums the main tap measurement
-  // of hek_ffe instead.
+  // In master mode the loop never runs, so the integrator holds the main tap measurement.
   always_comb begin
     if (integ_q == '0) begin
       measure_sign_o = 2'sd0;
@@ -238,32 +283,68 @@ module hek_timing
   end
 
   // Loop steps
-  // The phase-0 sample of pair m comes at least two cycles after its strobe, so its update
-  // lands after slot m + 1 has started, and the step waits for the next slot start.
-  logic loop_wait_q;
-  logic loop_armed_q;
-  logic loop_dir_q;
+  // slot_lag counts slot starts against the symbols taken in, from the first CONVERGE
+  // slot, so when the step of symbol m falls due it is the current slot minus m + 1. The
+  // step normally falls due in slot m + 2. Behind a cut slot it can fall due in the first
+  // cycles of slot m + 3, and after a slot stretched by a missing strobe already in slot
+  // m + 1, while the step of m - 1 still waits. A step therefore takes a place in
+  // due_q by the slot starts still to come, and the places move down at each slot start.
+  logic [1:0] slot_lag_q;
+  logic [1:0] slot_lag;
+  logic [1:0] fire_slot;
+  logic [2:0] due_q;
+  logic [2:0] due_dir_q;
+  logic [2:0] due_moved;
+  logic [2:0] due_dir_moved;
+  logic [2:0] due_d;
+  logic [2:0] due_dir_d;
+
+  assign slot_lag = slot_lag_q == 2'd3 ? 2'd3 : slot_lag_q + 2'(slot_i.slot_start);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loop_wait_q  <= 1'b0;
-      loop_armed_q <= 1'b0;
-      loop_dir_q   <= DirLater;
+      slot_lag_q <= '0;
+    end else if (ctl_i.converge_start) begin
+      slot_lag_q <= '0;
     end else begin
-      if (slot_i.slot_start) begin
-        loop_wait_q  <= 1'b0;
-        loop_armed_q <= loop_wait_q;
-      end else begin
-        if (loop_fire) begin
-          loop_wait_q <= 1'b1;
-        end
-        if (step_cycle) begin
-          loop_armed_q <= 1'b0;
-        end
-      end
-      if (loop_fire) begin
-        loop_dir_q <= loop_earlier ? DirEarlier : DirLater;
-      end
+      slot_lag_q <= slot_lag - 2'(symbol_q);
+    end
+  end
+
+  // A step that comes too late for slot m + 3 goes out one slot later rather than not at all.
+  always_comb begin
+    fire_slot = 2'd1;
+    if (slot_lag < 2'd2) begin
+      fire_slot = 2'd2 - slot_lag;
+    end else if (slot_lag == 2'd2 && slot_i.slot_cycle < 4'(DacCycle)) begin
+      fire_slot = 2'd0;
+    end
+  end
+
+  always_comb begin
+    due_moved = due_q;
+    due_dir_moved = due_dir_q;
+    if (slot_i.slot_start) begin
+      due_moved = {1'b0, due_q[2:1]};
+      due_dir_moved = {1'b0, due_dir_q[2:1]};
+    end else if (step_cycle) begin
+      due_moved[0] = 1'b0;
+    end
+    due_d = due_moved;
+    due_dir_d = due_dir_moved;
+    if (loop_fire) begin
+      due_d[fire_slot] = 1'b1;
+      due_dir_d[fire_slot] = loop_earlier ? DirEarlier : DirLater;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q <= '0;
+      due_dir_q <= '0;
+    end else begin
+      due_q <= due_d;
+      due_dir_q <= due_dir_d;
     end
   end
 
@@ -301,8 +382,8 @@ module hek_timing
 
   // Step output
   // A firmware step takes the step cycle and the loop's step of that slot is lost.
-  assign pi_step_o = (armed_q || loop_armed_q) && step_cycle;
-  assign issue_dir = armed_q ? request_dir_q : loop_dir_q;
+  assign pi_step_o = (armed_q || due_q[0]) && step_cycle;
+  assign issue_dir = armed_q ? request_dir_q : due_dir_q[0];
   assign pi_dir_o  = pi_step_o ? issue_dir : dir_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -315,78 +396,85 @@ module hek_timing
 
   // Assertions
 
-  `HEK_ASSERT_KNOWN(a_step_known, {pi_step_o, pi_dir_o})
-  `HEK_ASSERT(a_step_one_cycle, pi_step_o |=> !pi_step_o)
-  `HEK_ASSERT(a_dir_held, !pi_step_o |=> $stable(pi_dir_o) || pi_step_o)
-  `HEK_ASSERT(a_master_fixed, !ctl_i.role |-> !loop_fire)
-  // a step is fired before its slot starts
-  `HEK_ASSERT(a_loop_step_in_time, loop_fire |-> !loop_wait_q && !loop_armed_q)
-
 `ifndef SYNTHESIS
-  // slot numbers mod 4, to check that the update of pair m comes in slot m + 1, after the
-  // configuration was taken at its own phase-1 strobe, so its step goes out in slot m + 2
-  logic [1:0] slot_count_q;
-  logic [1:0] snapshot_slot_q;
+  // symbols since the first CONVERGE slot and steps in this slot, counted apart from the
+  // design's own age and step flags
+  int unsigned symbols_seen_q;
+  int unsigned slot_steps_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_count_q <= '0;
-      snapshot_slot_q <= '0;
+      symbols_seen_q <= 0;
+      slot_steps_q <= 0;
     end else begin
-      if (slot_i.slot_start) begin
-        slot_count_q <= slot_count_q + 1'b1;
+      if (ctl_i.converge_start) begin
+        symbols_seen_q <= 0;
+      end else if (symbol_in) begin
+        symbols_seen_q <= symbols_seen_q + 1;
       end
-      if (slot_end) begin
-        snapshot_slot_q <= slot_count_q + 2'(slot_i.slot_start);
+      if (slot_i.slot_start) begin
+        slot_steps_q <= 0;
+      end else if (pi_step_o) begin
+        slot_steps_q <= slot_steps_q + 1;
       end
     end
   end
 
-  // pacc and the terms at full width, kept from the first cycle of an update
-  logic signed [ShiftedWidth+1:0] partial_exact_q;
-  pacc_t pacc_before_q;
-  logic integ_moves_right;
-  logic pacc_moves_right;
+  // u, the integrator and the phase sum at full width
+  logic signed [SlicerWidth+1:0] detector_exact;
+  logic signed [IntegWidth+1:0] integ_exact;
   logic signed [ShiftedWidth+1:0] pacc_exact;
   pacc_t threshold;
-  logic pacc_sum_exact;
 
-  always_ff @(posedge clk_i) begin
-    if (loop_run) begin
-      partial_exact_q <= (ShiftedWidth + 2)'(pacc_q)
-          + (ShiftedWidth + 2)'(shifted_t'(detector) <<< gain_q) + (ShiftedWidth + 2)'(integ_d);
-      pacc_before_q <= pacc_q;
-    end
-  end
-
-  // the saturated sum against the full-width one, and the steps against the plain threshold
-  assign pacc_exact = partial_exact_q;
-  assign pacc_sum_exact = pacc_exact > (ShiftedWidth + 2)'(PaccMax) ? pacc_sum == PaccMax :
-      pacc_exact < (ShiftedWidth + 2)'(PaccMin) ? pacc_sum == PaccMin :
-      (ShiftedWidth + 2)'(pacc_sum) == pacc_exact;
+  assign detector_exact = (SlicerWidth + 2)'(late_term) + (SlicerWidth + 2)'(early_term)
+      + (SlicerWidth + 2)'($signed({1'b0, late_carry})) + (SlicerWidth + 2)'($signed({1'b0, early_carry}));
+  assign integ_exact = (IntegWidth + 2)'(integ_q) + (IntegWidth + 2)'(integ_term)
+      + (IntegWidth + 2)'($signed({1'b0, measure_run && measure_i.carry}));
+  assign pacc_exact = (ShiftedWidth + 2)'(pacc_q) + (ShiftedWidth + 2)'(shifted)
+      + (ShiftedWidth + 2)'(integ_q);
   assign threshold = $signed(PaccWidth'(1'b1) << step_exp);
-  assign integ_moves_right = (detector < 0 || integ_d >= integ_q) &&
-      (detector > 0 || integ_d <= integ_q);
-  assign pacc_moves_right =
-      (pacc_exact < (ShiftedWidth + 2)'(pacc_before_q) || pacc_sum >= pacc_before_q) &&
-      (pacc_exact > (ShiftedWidth + 2)'(pacc_before_q) || pacc_sum <= pacc_before_q);
 `endif
 
-  `HEK_ASSERT(a_update_in_slot,
-              loop_run |-> slot_count_q == snapshot_slot_q + 2'd1 && !slot_i.slot_start)
-  `HEK_ASSERT(a_integ_saturates, !loop_run || integ_moves_right)
-  `HEK_ASSERT(a_pacc_saturates, !high_q || pacc_moves_right)
-  `HEK_ASSERT(a_pacc_clip_exact, !high_q || pacc_sum_exact)
+  `HEK_ASSERT_KNOWN(a_step_known, {pi_step_o, pi_dir_o})
+  `HEK_ASSERT(a_step_one_cycle, pi_step_o |=> !pi_step_o)
+  `HEK_ASSERT(a_step_in_step_cycle, pi_step_o |-> step_cycle)
+  `HEK_ASSERT(a_dir_held, !pi_step_o |=> $stable(pi_dir_o) || pi_step_o)
+  `HEK_ASSERT(a_master_fixed, !ctl_i.role |-> !loop_fire)
+  `HEK_ASSERT(a_detector_zero, d_before_q == 2'sd0 && slicer_i.d == 2'sd0 |-> detector == '0)
+  `HEK_ASSERT(a_loop_from_start, loop_run |-> symbols_seen_q >= TimingStartSymbols)
+  `HEK_ASSERT(a_one_step_per_slot, pi_step_o |-> slot_steps_q == 0 && !slot_i.slot_start)
+  `HEK_ASSERT(a_loop_or_measure, !(loop_run && measure_run))
+  // q[m] and d[m] are read again up to two cycles after they arrive
+  `HEK_ASSERT(a_slicer_held, symbol_q |-> $stable(slicer_i.q) && $stable(slicer_i.d))
+  `HEK_ASSERT(a_detector_fits, symbol_in |-> detector_exact == (SlicerWidth + 2)'(detector))
+  `HEK_ASSERT(a_update_stages, $onehot0({symbol_in, symbol_q, adjust_q}))
+  `HEK_ASSERT(a_queue_in_step, symbol_in |-> queued_q != '0)
+  `HEK_ASSERT(a_queue_room, pair_end |-> queued_left < 2'(QueueDepth))
+  `HEK_ASSERT(a_queue_empty_at_start, ctl_i.converge_start |-> queued_q == '0)
+  // a step never replaces one still due, and one armed waits for its step cycle
+  `HEK_ASSERT(a_step_kept, loop_fire |-> !due_moved[fire_slot])
+  `HEK_ASSERT(a_step_cycle_comes, due_q[0] |-> !slot_i.slot_start)
+  `HEK_ASSERT(a_loop_step_issued, due_q[0] && step_cycle |-> pi_step_o)
+  // the step of symbol m falls due before slot cycle 2 of slot m + 3
+  `HEK_ASSERT(a_loop_step_in_time,
+              loop_fire |-> slot_lag < 2'd2 || (slot_lag == 2'd2 && slot_i.slot_cycle < 4'(DacCycle)))
+  `HEK_ASSERT(a_integ_saturates, !(loop_run || measure_run) || (integ_exact > (IntegWidth + 2)'(IntegMax)
+              ? integ_d == IntegMax : integ_exact < (IntegWidth + 2)'(IntegMin)
+              ? integ_d == IntegMin : (IntegWidth + 2)'(integ_d) == integ_exact))
+  `HEK_ASSERT(a_pacc_clip_exact, !run_q || (pacc_exact > (ShiftedWidth + 2)'(PaccMax) ? pacc_sum == PaccMax
+              : pacc_exact < (ShiftedWidth + 2)'(PaccMin) ? pacc_sum == PaccMin
+              : (ShiftedWidth + 2)'(pacc_sum) == pacc_exact))
+  `HEK_ASSERT(a_step_taken_off, loop_fire |-> pacc_sum == pacc_q - (loop_later ? threshold : -threshold))
   `HEK_ASSERT(a_step_later, !adjust_q || loop_later == (pacc_q >= threshold))
   `HEK_ASSERT(a_step_earlier, !adjust_q || loop_earlier == (pacc_q <= -threshold))
-  `HEK_ASSERT(a_update_stages, $onehot0({loop_run, low_q, high_q, adjust_q}))
-  // the gains and a new CONVERGE change only at a slot start
-  `HEK_ASSERT(a_update_done_in_slot, low_q || high_q || adjust_q |-> !slot_i.slot_start)
   `HEK_COVER(c_loop_step, pi_step_o && !armed_q)
-  `HEK_COVER(c_loop_step_lost, step_cycle && armed_q && loop_armed_q)
+  `HEK_COVER(c_loop_step_lost, step_cycle && armed_q && due_q[0])
+  `HEK_COVER(c_loop_step_armed_at_once, loop_fire && fire_slot == 2'd0)
+  `HEK_COVER(c_loop_steps_waiting, due_q[1] && due_q[2])
+  `HEK_COVER(c_loop_step_in_slot_start, loop_fire && slot_i.slot_start)
   `HEK_COVER(c_integ_saturates, loop_run && (integ_d == IntegMax || integ_d == IntegMin))
-  `HEK_COVER(c_pacc_saturates, high_q && (pacc_sum == PaccMax || pacc_sum == PaccMin))
-  `HEK_COVER(c_term_over, high_q && shifted_over)
+  `HEK_COVER(c_pacc_saturates, run_q && (pacc_sum == PaccMax || pacc_sum == PaccMin))
+  `HEK_COVER(c_term_over, run_q && shifted_over)
   `HEK_COVER(c_manual_replaces, cmd_i.step && armed_q)
 
 endmodule

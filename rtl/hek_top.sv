@@ -55,7 +55,7 @@ hek_cfg_t cfg;
   hek_energy_t energy;
   hek_dc_seed_t dc_seed;
   hek_ffe_out_t ffe_out;
-  hek_detector_t detector;
+  hek_measure_t measure;
   logic [GearAgeWidth-1:0] eq_age;
   hek_sym_t measure_sign;
   hek_slicer_t slicer;
@@ -172,7 +172,7 @@ hek_cfg_t cfg;
       .slicer_i      (slicer),
       .coef_req_i    (coef_req),
       .ffe_o         (ffe_out),
-      .detector_o    (detector),
+      .measure_o     (measure),
       .age_o         (eq_age),
       .measure_sign_i(measure_sign),
       .mul_req_i     (mul_req),
@@ -204,7 +204,9 @@ hek_cfg_t cfg;
       .ctl_i         (ctl),
       .cfg_i         (cfg),
       .cmd_i         (cmd),
-      .detector_i    (detector),
+      .slicer_i      (slicer),
+      .age_i         (eq_age),
+      .measure_i     (measure),
       .measure_sign_o(measure_sign),
       .pi_step_o     (pi_step_o),
       .pi_dir_o      (pi_dir_o)

@@ -103,7 +103,7 @@ module tb_ec;
       .slicer_i      ('0),
       .coef_req_i    (coef_req),
       .ffe_o         (),
-      .detector_o    (),
+      .measure_o     (),
       .age_o         (),
       .measure_sign_i('0),
       .mul_req_i     (mul_req),
