@@ -6,6 +6,11 @@ module hek_timing_tb;
 
   localparam int StepCycle = 2;
   localparam int MaxSlotCycle = 15;
+  // from the FFE's insert of a pair to its slicer output, and between two inserts
+  localparam int PassLatency = 11;
+  localparam int InsertGap = 9;
+  localparam longint SlicerMax = (longint'(1) << (SlicerWidth - 1)) - 1;
+  localparam longint SlicerMin = -(longint'(1) << (SlicerWidth - 1));
 
   // clock and reset
   logic clk;
@@ -21,22 +26,26 @@ module hek_timing_tb;
   hek_ctl_t ctl;
   hek_cfg_t cfg;
   hek_cmd_t cmd;
-  hek_detector_t detector;
+  hek_slicer_t slicer;
+  logic [GearAgeWidth-1:0] age;
+  hek_measure_t measure;
   hek_sym_t measure_sign;
   logic pi_step;
   logic pi_dir;
 
   hek_timing dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .slot_i    (slot),
-      .ctl_i     (ctl),
-      .cfg_i     (cfg),
-      .cmd_i     (cmd),
-      .detector_i(detector),
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .slot_i        (slot),
+      .ctl_i         (ctl),
+      .cfg_i         (cfg),
+      .cmd_i         (cmd),
+      .slicer_i      (slicer),
+      .age_i         (age),
+      .measure_i     (measure),
       .measure_sign_o(measure_sign),
-      .pi_step_o (pi_step),
-      .pi_dir_o  (pi_dir)
+      .pi_step_o     (pi_step),
+      .pi_dir_o      (pi_dir)
   );
 
   // Checking and random numbers
@@ -76,25 +85,35 @@ module hek_timing_tb;
     return value;
   endfunction
 
-  // Loop model, from the formulas of the timing recovery section
-  // The configuration of symbol m is the one in force at the phase-1 strobe of its pair.
+  function automatic int slice(longint q);
+    if (q > longint'(SlicerThreshold)) return 1;
+    if (q < -longint'(SlicerThreshold)) return -1;
+    return 0;
+  endfunction
 
-  longint r0[longint];
-  longint r1[longint];
-  longint u_of[longint];
+  // Loop model, from the formulas of the timing recovery section
+  // It runs at the phase-1 strobe of pair m, with the settings in force there, and
+  // schedules the step for slot m + 3.
+
+  longint q_of[longint];
   bit pair_eq[longint];
+  bit role_of[longint];
   int loop_due[longint];  // slot -> direction
   longint first_slot;  // m_c
   longint integ;
   longint pacc;
+  longint q_before;
+  int d_before;
   longint model_steps;
   longint integ_high;
   longint integ_low;
   longint pacc_saturated;
   longint frozen_symbols;
+  longint early_symbols;
+  longint nonzero_u;
   longint integ_after[longint];
   longint pacc_after[longint];
-  int directed[$];
+  longint directed[$];
   longint state_checks;
   longint exact_steps;
 
@@ -103,27 +122,28 @@ module hek_timing_tb;
   longint measure_sum;
   longint measure_terms;
 
-  function automatic longint r_at(longint n, int p);
-    if (n < first_slot) return 0;
-    return p == 0 ? r0[n] : r1[n];
-  endfunction
-
   function automatic void loop_symbol(longint m);
     int kp = int'(cfg.kp_shift);
     int ki = int'(cfg.ki_shift);
     int gain = ki > kp ? ki - kp : 0;
     longint threshold = longint'(1) << (14 + ki);
-    longint a = r_at(m - 1, 0);
-    longint b = r_at(m - 1, 1);
-    longint c = r_at(m, 0);
-    longint u = (b * (a - c)) >>> 4;
+    longint q = q_of[m];
+    int d = slice(q);
+    longint u = longint'(d_before) * q - longint'(d) * q_before;
     longint sum;
-    u_of[m] = u;
+    q_before = q;
+    d_before = d;
+    role_of[m] = ctl.role;
     if (!ctl.role) return;
     if (cfg.timing_freeze) begin
       frozen_symbols++;
       return;
     end
+    if (m - first_slot < TimingStartSymbols) begin
+      early_symbols++;
+      return;
+    end
+    if (u != 0) nonzero_u++;
     sum = integ + u;
     if (sum > sat(sum, 22)) integ_high++;
     if (sum < sat(sum, 22)) integ_low++;
@@ -134,38 +154,51 @@ module hek_timing_tb;
     if (pacc == threshold || pacc == -threshold) exact_steps++;
     if (pacc >= threshold) begin
       pacc -= threshold;
-      loop_due[m+2] = 0;
+      loop_due[m+3] = 0;
       model_steps++;
     end else if (pacc <= -threshold) begin
       pacc += threshold;
-      loop_due[m+2] = 1;
+      loop_due[m+3] = 1;
       model_steps++;
     end
   endfunction
 
-  // Slot and detector stimulus
-  // Slots last 9 to 11 cycles, or longer while the strobes pause. The phase-1 sample of
-  // pair n reaches the equalizer 3 or 4 cycles after its strobe, as the front end
-  // delivers it, and the FFE hands over the detector product of symbol n a cycle later.
+  // Slot and slicer stimulus
+  // Slots last 9 to 11 cycles, or longer while the strobes pause, and a slot plan can
+  // give the next slots other lengths and phases. The phase-1 sample of pair n reaches
+  // the FFE 3 or 4 cycles after its strobe, or when the pass of the pair before ends,
+  // and its symbol leaves the slicer 11 cycles after the FFE took it in. The slicer
+  // holds q and d until the next symbol.
 
   typedef struct {
     longint cycle;
-    bit phase;
-    longint value;
-  } eq_event_t;
+    longint symbol;
+  } slicer_event_t;
 
-  eq_event_t eq_queue[$];
+  typedef struct {
+    int len;
+    int gap;
+    hek_phase_e phase;
+  } slot_plan_t;
+
+  slicer_event_t slicer_queue[$];
+  slot_plan_t slot_plan[$];
   longint slot_index;
   int slot_pos;
   int slot_len;
   int strobe0_pos;
   longint slot_start_cycle;
+  longint last_insert;
+  int front_latency;  // 0 draws 3 or 4
   bit pause_next;
-  int beta;  // timing offset seen by the detector
+  int beta;  // postcursor left at the slicer, which biases the detector
   int level;
   int noise;
   bit wild;
-  int sym_next;
+  bit quiet_line;  // every decision 0
+  int sym_before;
+  longint check_queue[$];
+  longint check_cycle[$];
   hek_phase_e phase_next;
   hek_cfg_t cfg_next;
   logic role_next;
@@ -184,35 +217,43 @@ module hek_timing_tb;
   longint loop_issued;
   longint loop_lost;
   longint issued;
+  longint watched_slots[$];
+  longint watched_steps;
+  int cut_runs;
 
-  function automatic int clamp12(int value);
-    return int'(sat(value, EqWidth));
-  endfunction
-
-  // samples of pair n, from its symbol and the next one
-  function automatic void make_pair(longint n);
-    int sym = sym_next;
-    if (directed.size() >= 2 && pair_eq[n]) begin
-      r0[n] = directed.pop_front();
-      r1[n] = directed.pop_front();
+  // q of symbol n, from its own symbol and the one before
+  function automatic void make_symbol(longint n);
+    int sym;
+    if (directed.size() > 0 && pair_eq[n]) begin
+      q_of[n] = directed.pop_front();
       return;
     end
-    sym_next = rand_range(-1, 1);
-    r0[n] = clamp12(level * sym + rand_range(-noise, noise));
-    r1[n] = clamp12((level * (sym + sym_next)) / 2 + beta * (sym - sym_next) +
-                    rand_range(-noise, noise));
+    if (quiet_line) begin
+      q_of[n] = rand_range(-SlicerThreshold, SlicerThreshold);
+      return;
+    end
+    sym = rand_range(-1, 1);
+    q_of[n] = sat(longint'(level * sym + beta * sym_before + rand_range(-noise, noise)),
+                  SlicerWidth);
+    sym_before = sym;
     if (wild || rand_range(0, 49) == 0) begin
-      r0[n] = rand_range(-2048, 2047);
-      r1[n] = rand_range(-2048, 2047);
+      case (rand_range(0, 3))
+        0: q_of[n] = SlicerMax;
+        1: q_of[n] = SlicerMin;
+        default: q_of[n] = longint'(rand_range(int'(SlicerMin), int'(SlicerMax)));
+      endcase
     end
   endfunction
 
-  function automatic void push_event(longint at, bit phase, longint value);
-    eq_event_t e;
-    e.cycle = at;
-    e.phase = phase;
-    e.value = value;
-    eq_queue.push_back(e);
+  function automatic void push_symbol(longint n);
+    int latency = front_latency != 0 ? front_latency : rand_range(3, 4);
+    longint insert = cyc + latency;
+    slicer_event_t e;
+    if (insert < last_insert + InsertGap) insert = last_insert + InsertGap;
+    last_insert = insert;
+    e.cycle = insert + PassLatency;
+    e.symbol = n;
+    slicer_queue.push_back(e);
   endfunction
 
   task automatic drive_cycle();
@@ -224,7 +265,8 @@ module hek_timing_tb;
     @(negedge clk);
     cyc++;
     cmd = '0;
-    detector = '0;
+    measure = '0;
+    slicer.valid = 1'b0;
     slot.strobe = 1'b0;
     slot.phase = 1'b0;
     ctl.converge_start = 1'b0;
@@ -238,40 +280,28 @@ module hek_timing_tb;
       slot_index++;
       slot_start_cycle = cyc;
       slot_len = rand_range(9, 11);
-      // the loop words hold the update of symbol n - 2 and none later
-      if (rst_n && ctl.role && integ_after.exists(slot_index - 2) && slot_index - 2 >= first_slot)
-          begin
-        check(
-            longint'(dut.integ_q) == integ_after[slot_index-2] &&
-                  longint'(dut.pacc_q) == pacc_after[slot_index-2],
-            $sformatf(
-            "loop words after symbol %0d: %0d %0d, expected %0d %0d",
-            slot_index - 2,
-            dut.integ_q,
-            dut.pacc_q,
-            integ_after[slot_index-2],
-            pacc_after[slot_index-2]
-            ));
-        state_checks++;
-      end
       if (pause_next) slot_len += rand_range(8, 20);
       pause_next = 0;
-      strobe0_pos = slot_len - 1 - gap;
       ctl.phase = phase_next;
       ctl.role = role_next;
+      if (slot_plan.size() > 0) begin
+        slot_plan_t plan = slot_plan.pop_front();
+        slot_len = plan.len;
+        gap = plan.gap;
+        ctl.phase = plan.phase;
+      end
+      strobe0_pos = slot_len - 1 - gap;
       if (converge_next) begin
         ctl.phase = PhConverge;
         ctl.converge_start = 1'b1;
         first_slot = slot_index;
         integ = 0;
         pacc = 0;
+        q_before = 0;
+        d_before = 0;
         converge_next = 0;
       end
       pair_eq[slot_index] = ctl.phase == PhConverge || ctl.phase == PhData;
-      make_pair(slot_index);
-      if (pair_eq.exists(slot_index - 1) && pair_eq[slot_index-1]) begin
-        push_event(cyc + rand_range(3, 4), 1'b1, u_of[slot_index-1]);
-      end
     end else begin
       slot_pos++;
     end
@@ -284,25 +314,43 @@ module hek_timing_tb;
     if (slot_pos == slot_len - 1) begin
       slot.strobe = 1'b1;
       slot.phase  = 1'b1;
-      if (pair_eq.exists(slot_index) && pair_eq[slot_index]) begin
+      if (pair_eq[slot_index]) begin
+        make_symbol(slot_index);
         loop_symbol(slot_index);
         integ_after[slot_index] = integ;
         pacc_after[slot_index]  = pacc;
+        push_symbol(slot_index);
       end
     end
 
-    // detector product
-    check(eq_queue.size() == 0 || eq_queue[0].cycle >= cyc, "stimulus out of order");
-    if (eq_queue.size() > 0 && eq_queue[0].cycle == cyc) begin
-      eq_event_t e = eq_queue.pop_front();
-      detector.valid = 1'b1;
-      detector.value = $bits(detector.value)'(e.value);
+    // slicer output
+    check(slicer_queue.size() == 0 || slicer_queue[0].cycle >= cyc, "stimulus out of order");
+    if (slicer_queue.size() > 0 && slicer_queue[0].cycle == cyc) begin
+      slicer_event_t e = slicer_queue.pop_front();
+      slicer.valid = 1'b1;
+      slicer.q = SlicerWidth'(q_of[e.symbol]);
+      slicer.d = 2'(slice(q_of[e.symbol]));
+      slicer.err = SlicerWidth'(q_of[e.symbol] - longint'(SlicerLevel) * slice(q_of[e.symbol]));
+      age = GearAgeWidth'(e.symbol - first_slot + 1);
+      // the loop words hold the update of the symbol three cycles on
+      if (role_of[e.symbol]) begin
+        check_queue.push_back(e.symbol);
+        check_cycle.push_back(cyc + 3);
+      end
     end else if (measure_on && rand_range(0, 4) == 0) begin
       longint term = rand_range(-2048, 2047);
-      detector.measure = 1'b1;
-      detector.carry = rand_range(0, 1) == 1;
-      detector.value = $bits(detector.value)'(term);
+      measure.valid = 1'b1;
+      measure.carry = rand_range(0, 1) == 1;
+      measure.value = EqWidth'(term);
       measure_terms++;
+    end
+    if (check_queue.size() > 0 && check_cycle[0] == cyc) begin
+      longint m = check_queue.pop_front();
+      void'(check_cycle.pop_front());
+      check(longint'(dut.integ_q) == integ_after[m] && longint'(dut.pacc_q) == pacc_after[m],
+            $sformatf("loop words after symbol %0d: %0d %0d, expected %0d %0d", m,
+                      dut.integ_q, dut.pacc_q, integ_after[m], pacc_after[m]));
+      state_checks++;
     end
 
     // firmware request
@@ -319,20 +367,27 @@ module hek_timing_tb;
       check(measure_sign == 2'((measure_sum > 0) - (measure_sum < 0)), $sformatf(
             "measure sign %0d with a sum of %0d", measure_sign, measure_sum));
     if (ctl.converge_start) measure_sum = 0;
-    else if (detector.measure && !ctl.role) begin
-      measure_sum += longint'(detector.value) + longint'(detector.carry);
+    else if (measure.valid && !ctl.role) begin
+      measure_sum += longint'(measure.value) + longint'(measure.carry);
     end
     expect_step = (due || loop_now) && slot_pos == StepCycle;
     expect_dir  = due ? due_dir : loop_now_dir;
     check(pi_step == expect_step, $sformatf(
-          "step %0b, expected %0b (manual %0b, loop %0b)", pi_step, expect_step, due, loop_now));
+          "slot %0d: step %0b, expected %0b (manual %0b, loop %0b)", slot_index, pi_step,
+          expect_step, due, loop_now));
     if (pi_step && expect_step) begin
       check(pi_dir == expect_dir, $sformatf("step direction %0b, expected %0b", pi_dir, expect_dir
             ));
       dir_now = expect_dir;
       issued++;
+      if (loop_now && !due && watched_slots.size() > 0 && watched_slots[0] == slot_index) begin
+        watched_steps++;
+      end
     end else begin
       check(pi_dir == dir_now, "direction held between steps");
+    end
+    if (watched_slots.size() > 0 && slot_pos == StepCycle && watched_slots[0] == slot_index) begin
+      void'(watched_slots.pop_front());
     end
 
     // schedule update at the end of this cycle
@@ -363,16 +418,63 @@ module hek_timing_tb;
     for (int i = 0; i < cycles; i++) drive_cycle();
   endtask
 
+  task automatic run_slots(longint count);
+    longint last = slot_index + count;
+    while (slot_index < last) drive_cycle();
+  endtask
+
   // a few LOAD slots, whose pairs have no equalizer input, then the first CONVERGE slot
   task automatic converge(bit role);
-    longint load_end;
     phase_next = PhLoad;
-    load_end   = slot_index + 3;
-    while (slot_index < load_end) drive_cycle();
+    run_slots(3);
     role_next = role;
     converge_next = 1;
     phase_next = PhConverge;
     while (converge_next) drive_cycle();
+  endtask
+
+  // Slot m cut by an extra strobe: after the phase-1 strobe of pair m - 1 the strobes
+  // come with the given gaps, two for slot m and two for slot m + 1. The attempt fails
+  // with a BACKOFF of one slot at m + 1, and QUIET follows. The front end takes the given
+  // latency for pairs m - 3 to m - 1, slot m - 2 lasts 10 cycles, slot m - 1 and slot
+  // m + 2 as given. The steps due from m - 2, m - 1 and m must go out in cycle 2 of slots
+  // m + 1, m + 2 and m + 3.
+  task automatic cut_slot(int gaps[4], int latency, int before_len, int next_len);
+    longint m;
+    slot_plan_t plan;
+    front_latency = latency;
+    while (!(slot_pos == slot_len - 1)) drive_cycle();
+    m = slot_index + 3;
+    $display("hek_timing_tb: cut slot %0d with gaps %0d %0d %0d %0d, front end latency %0d, slots of %0d and %0d cycles around",
+             m, gaps[0], gaps[1], gaps[2], gaps[3], latency, before_len, next_len);
+    plan.phase = PhConverge;
+    plan.len = 10;
+    plan.gap = 5;
+    slot_plan.push_back(plan);
+    plan.len = before_len;
+    slot_plan.push_back(plan);
+    plan.len = gaps[0] + gaps[1];
+    plan.gap = gaps[1];
+    slot_plan.push_back(plan);
+    plan.len = gaps[2] + gaps[3];
+    plan.gap = gaps[3];
+    plan.phase = PhBackoff;
+    slot_plan.push_back(plan);
+    plan.len = next_len;
+    plan.gap = 5;
+    plan.phase = PhQuiet;
+    slot_plan.push_back(plan);
+    run_slots(3);
+    while (!(slot_pos == slot_len - 1)) drive_cycle();
+    check(loop_due.exists(m + 1) && loop_due.exists(m + 2) && loop_due.exists(m + 3),
+          $sformatf("cut slot %0d: no loop step due in slots %0d to %0d", m, m + 1, m + 3));
+    watched_slots.push_back(m + 1);
+    watched_slots.push_back(m + 2);
+    watched_slots.push_back(m + 3);
+    phase_next = PhQuiet;
+    run_slots(5);
+    front_latency = 0;
+    cut_runs++;
   endtask
 
   task automatic reset_mid_traffic();
@@ -386,11 +488,11 @@ module hek_timing_tb;
       check(!pi_step && !pi_dir, "outputs low in reset");
     end
     rst_n = 1'b1;
-    // every unit restarts, so no sample of the old pairs arrives and the phase is IDLE
-    eq_queue.delete();
+    // every unit restarts, so no symbol of the old pairs arrives and the phase is IDLE
+    slicer_queue.delete();
+    check_queue.delete();
+    check_cycle.delete();
     loop_due.delete();
-    integ_after.delete();
-    pacc_after.delete();
     foreach (pair_eq[n]) pair_eq[n] = 0;
     phase_next = PhIdle;
     ctl.phase = PhIdle;
@@ -401,10 +503,12 @@ module hek_timing_tb;
     integ = 0;
     pacc = 0;
     measure_sum = 0;
+    last_insert = 0;
   endtask
 
   initial begin
     int seed;
+    longint steps_before;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     rng_state = 32'h85EB_CA6B ^ seed;
     if (rng_state == 0) rng_state = 1;
@@ -417,30 +521,32 @@ module hek_timing_tb;
     role_next = 1'b0;
     phase_next = PhIdle;
     cmd = '0;
-    detector = '0;
+    slicer = '0;
+    age = '0;
+    measure = '0;
     slot = '0;
     slot_index = -1;
     slot_pos = 0;
     slot_len = 12;
     strobe0_pos = -1;
     first_slot = 0;
-    level = 1500;
-    noise = 100;
+    level = 8192;
+    noise = 1500;
     beta = 0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // master mode: manual steps only, with the loop's input running and the main tap
+    // master mode: manual steps only, with symbols at the slicer and the main tap
     // measurement summed in the integrator
     manual_permille = 30;
-    beta = 500;
+    beta = 3000;
     converge(1'b0);
     measure_on = 1;
     run(600);
     measure_on = 0;
     phase_next = PhData;
-    run(2400);
+    run(3000);
     manual_permille = 300;
     run(1000);
 
@@ -449,13 +555,13 @@ module hek_timing_tb;
     converge(1'b1);
     run(8000);
     phase_next = PhData;
-    beta = -500;
+    beta = -3000;
     run(8000);
 
-    // fast gains and a KP above KI, with pauses of the strobes and wild samples
+    // fast gains and a KP above KI, with pauses of the strobes and wild symbols
     cfg_next.ki_shift = 4'd6;
     cfg_next.kp_shift = 4'd9;
-    beta = 300;
+    beta = 2000;
     converge(1'b1);
     for (int i = 0; i < 30; i++) begin
       run(rand_range(50, 300));
@@ -471,44 +577,109 @@ module hek_timing_tb;
     wild = 0;
     cfg_next.timing_freeze = 1'b0;
 
-    // pacc exactly on -2^14 and then on +2^14 with both gains 0: symbol m_c has a zero
-    // detector, m_c + 1 gives u = (-64 * 2048) >>> 4 = -8192 and pacc = 2u, and m_c + 2
-    // gives u = (-96 * -2048) >>> 4 = 12288, integ 4096 and pacc 16384
+    // the loop starts at m - m_c = 256. Symbols m_c to m_c + 254 have nonzero decisions,
+    // which the loop must not see, and q[m_c + 255] is 0. With both gains 0 the symbols
+    // from m_c + 256 on give, with q = -9000, 10000, 6000, 9000 and 6808:
+    //   u = 0, -1000, -4000, 3000, -2192
+    //   integ = 0, -1000, -5000, -2000, -4192
+    //   pacc = 0, -2000, -11000, -10000, -16384, which is one step earlier and 0
     cfg_next.ki_shift = 4'd0;
     cfg_next.kp_shift = 4'd0;
     manual_permille = 0;
-    directed = '{1024, -64, -1024, -96, 1024, 0};
     converge(1'b1);
-    run(200);
+    directed.delete();
+    for (int i = 0; i < TimingStartSymbols - 1; i++) begin
+      directed.push_back(rand_range(0, 1) == 1 ? 9000 : -9000);
+    end
+    directed.push_back(0);
+    directed.push_back(-9000);
+    directed.push_back(10000);
+    directed.push_back(6000);
+    directed.push_back(9000);
+    directed.push_back(6808);
+    run_slots(TimingStartSymbols + 10);
+    begin
+      longint m;
+      m = first_slot + TimingStartSymbols;
+      check(integ_after[m-1] == 0 && pacc_after[m-1] == 0 && integ_after[m] == 0
+            && pacc_after[m] == 0 && integ_after[m+1] == -1000 && pacc_after[m+1] == -2000
+            && integ_after[m+2] == -5000 && pacc_after[m+2] == -11000
+            && integ_after[m+3] == -2000 && pacc_after[m+3] == -10000
+            && integ_after[m+4] == -4192 && pacc_after[m+4] == 0, $sformatf(
+            "directed start of the loop: %0d %0d, %0d %0d, %0d %0d, %0d %0d, %0d %0d, %0d %0d",
+            integ_after[m-1], pacc_after[m-1], integ_after[m], pacc_after[m], integ_after[m+1],
+            pacc_after[m+1], integ_after[m+2], pacc_after[m+2], integ_after[m+3],
+            pacc_after[m+3], integ_after[m+4], pacc_after[m+4]));
+    end
     directed.delete();
 
     // an integrator and a phase accumulator at their limits, both ways
     cfg_next.ki_shift = 4'd0;
     cfg_next.kp_shift = 4'd0;
     manual_permille = 20;
-    beta = 2000;
-    level = 2000;
+    beta = 8000;
     noise = 0;
     run(3000);
-    beta = -2000;
+    beta = -8000;
     run(3000);
     cfg_next.ki_shift = 4'd15;
     cfg_next.kp_shift = 4'd0;
+    wild = 1;
     run(3000);
-    level = 1500;
-    noise = 100;
-    beta = 400;
+    wild = 0;
+    noise = 1500;
+    beta = 2000;
 
     // the loop holds outside CONVERGE and DATA, while the steps still due go out
     phase_next = PhIdle;
     run(500);
 
+    // every decision 0 on a slave in CONVERGE: u is 0, so no loop step in 30,000 symbols
+    cfg_next = CfgReset;
+    cfg_next.kp_shift = 4'd0;
+    cfg_next.ki_shift = 4'd11;
+    manual_permille = 0;
+    quiet_line = 1;
+    converge(1'b1);
+    steps_before = issued;
+    run_slots(30_000);
+    check(issued == steps_before, $sformatf(
+          "%0d steps with every decision 0", issued - steps_before));
+    quiet_line = 0;
+
+    // a pair cut by an extra strobe: KP and KI of 0, so that a step falls due from
+    // nearly every symbol. The extra strobe comes 2 cycles after a phase-0 strobe that
+    // was 4 to 6 cycles after the phase-1 strobe before, or 2 cycles after a phase-1
+    // strobe. The combinations leave out those where a decision comes only in slot m + 3
+    // (a gap of 4 with a latency of 4, and after a phase-1 strobe a latency of 4 behind a
+    // slot of 9 cycles), for which no step cycle is specified.
+    cfg_next.kp_shift = 4'd0;
+    cfg_next.ki_shift = 4'd0;
+    beta = 3000;
+    for (int latency = 3; latency <= 4; latency++) begin
+      for (int before_len = 9; before_len <= 11; before_len += 2) begin
+        for (int next_len = 9; next_len <= 11; next_len++) begin
+          for (int first_gap = 4; first_gap <= 6; first_gap++) begin
+            if (first_gap == 4 && latency == 4) continue;
+            converge(1'b1);
+            run_slots(TimingStartSymbols + 40);
+            cut_slot('{first_gap, 2, 3, 5}, latency, before_len, next_len);
+          end
+          if (latency == 4 && before_len == 9) continue;
+          converge(1'b1);
+          run_slots(TimingStartSymbols + 40);
+          cut_slot('{2, 3, 5, 5}, latency, before_len, next_len);
+        end
+      end
+    end
+
     // reset alone in traffic, then a firmware request in the first cycle after it
     cfg_next  = CfgReset;
     role_next = 1'b1;
+    manual_permille = 5;
     converge(1'b1);
     phase_next = PhData;
-    run(1000 + rand_range(0, 9));
+    run(3000 + rand_range(0, 9));
     reset_mid_traffic();
     manual_permille = 1000;
     drive_cycle();
@@ -525,10 +696,12 @@ module hek_timing_tb;
         "loop steps: %0d from the model, %0d issued, %0d lost", model_steps, loop_issued, loop_lost
         ));
     check(manual_steps > 100 && state_checks > 3000, "manual requests and loop words seen");
-    check(exact_steps >= 2, "steps from a pacc exactly on the threshold");
+    check(exact_steps >= 1, "steps from a pacc exactly on the threshold");
     check(measure_terms > 50, "main tap measurement terms");
-    check(integ_high > 0 && integ_low > 0 && pacc_saturated > 0 && frozen_symbols > 0,
-          "integrator, accumulator and freeze reached");
+    check(integ_high > 0 && integ_low > 0 && pacc_saturated > 0 && frozen_symbols > 0
+          && early_symbols > 0 && nonzero_u > 1000, "integrator, accumulator, freeze and start reached");
+    check(cut_runs == 39 && watched_steps == 3 * cut_runs, $sformatf(
+          "%0d of %0d steps around cut slots", watched_steps, 3 * cut_runs));
     $display(
         "hek_timing_tb: %0d steps issued, %0d manual requests, %0d loop steps issued, %0d lost",
         issued, manual_steps, loop_issued, loop_lost);
@@ -536,6 +709,7 @@ module hek_timing_tb;
              integ_high + integ_low, pacc_saturated, frozen_symbols);
     $display("hek_timing_tb: %0d loop word checks, %0d steps from a pacc on the threshold",
              state_checks, exact_steps);
+    $display("hek_timing_tb: %0d steps around cut slots in time", watched_steps);
     if (errors == 0) $display("PASS hek_timing_tb (%0d checks)", checks);
     else $fatal(1, "FAIL hek_timing_tb: %0d errors", errors);
     $finish;

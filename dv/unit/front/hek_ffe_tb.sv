@@ -22,7 +22,7 @@ module hek_ffe_tb;
   hek_slicer_t slicer;
   hek_coef_req_t coef_req;
   hek_ffe_out_t ffe_out;
-  hek_detector_t detector;
+  hek_measure_t measure;
   logic [GearAgeWidth-1:0] age;
   hek_sym_t measure_sign;
   hek_coef_rsp_t coef_rsp;
@@ -36,7 +36,7 @@ module hek_ffe_tb;
       .slicer_i  (slicer),
       .coef_req_i(coef_req),
       .ffe_o     (ffe_out),
-      .detector_o(detector),
+      .measure_o (measure),
       .age_o     (age),
       .measure_sign_i(measure_sign),
       .mul_req_i('0),
@@ -71,8 +71,8 @@ module hek_ffe_tb;
   longint cycle = 0;
   longint insert_cycle = 0;
   int run_main_tap;
-  int detectors_seen;
-  int checked_detectors = 0;
+  int precursor_holds = 0;
+  int precursor_starts = 0;
   int main_tap_moves = 0;
   int main_tap_kept = 0;
   int deferred_pairs = 0;
@@ -155,17 +155,12 @@ module hek_ffe_tb;
     return run_main_tap;
   endfunction
 
-  function automatic longint detector_of(int m);
-    longint a = m > 0 ? r_hist[m-1][0] : 0;
-    longint b = m > 0 ? r_hist[m-1][1] : 0;
-    return (b * (a - r_hist[m][0])) >>> 4;
-  endfunction
-
-  // the words after the update driven by err[k]
+  // the words after the update driven by err[k]; in slave mode the taps ahead of the main
+  // tap take none
   function automatic void updated_taps(int k, ref longint next[NumFfeTaps]);
     int shift = gear_of(gears_hist[k+2], gear_age(k));
     for (int i = 0; i < NumFfeTaps; i++) begin
-      if (k >= 0 && !freeze_hist[k+2] && !held(k)) begin
+      if (k >= 0 && !freeze_hist[k+2] && !held(k) && !(slave_run && i < run_main_tap)) begin
         next[i] = sat(
             next[i] - sign_of(
                 err_hist[k]
@@ -180,8 +175,10 @@ module hek_ffe_tb;
     end
   endfunction
 
+  // in slave mode f[M - 2] starts at -3/32
   function automatic void start_values(int main_tap);
     for (int i = 0; i < NumFfeTaps; i++) taps[i] = i == main_tap ? (longint'(1) <<< 18) : 0;
+    if (slave_run && main_tap >= 2) taps[main_tap-2] = -3 * (longint'(1) <<< 13);
   endfunction
 
   // slicer error for symbol m, some cycles after z[m]
@@ -242,6 +239,10 @@ module hek_ffe_tb;
         next = taps;
         updated_taps(m - 2, next);
         if (m >= 2 && slave_run && held(m - 2) && err_hist[m-2] != 0) held_updates++;
+        if (m >= 2 && slave_run && !held(m - 2) && !freeze_hist[m] && err_hist[m-2] != 0
+            && run_main_tap > 0 && sample_at(m - 2, 0) != 0) begin
+          precursor_holds++;
+        end
         if (m >= 2 && !slave_run && !held(m - 2) && !freeze_hist[m] && err_hist[m-2] != 0) begin
           master_gear_updates[gear_index(gears_hist[m], gear_age(m - 2))]++;
         end
@@ -270,8 +271,8 @@ module hek_ffe_tb;
 
   always @(posedge clk) begin
     if (ctl.converge_start) measure_sum <= 0;
-    else if (rst_ni && detector.measure)
-      measure_sum <= measure_sum + longint'(detector.value) + longint'(detector.carry);
+    else if (rst_ni && measure.valid)
+      measure_sum <= measure_sum + longint'(measure.value) + longint'(measure.carry);
   end
 
   always @(negedge clk) begin
@@ -280,40 +281,20 @@ module hek_ffe_tb;
       want_measure = eq.valid && !slave_run && symbols_driven >= MeasureFirst
           && symbols_driven < MeasureEnd
           && !ctl.converge_start;
-      if (detector.measure != want_measure) begin
-        $error("measure flag %0b, want %0b)", detector.measure, want_measure);
+      if (measure.valid != want_measure) begin
+        $error("measure flag %0b, want %0b)", measure.valid, want_measure);
         errors++;
       end else if (want_measure) begin
         longint magnitude;
         magnitude = absval(longint'(eq.value));
-        if (longint'(detector.value) + longint'(detector.carry)
+        if (longint'(measure.value) + longint'(measure.carry)
             != (eq.phase ? magnitude : -magnitude)) begin
-          $error("measure term %0d for sample %0d of phase %0b", detector.value, eq.value,
+          $error("measure term %0d for sample %0d of phase %0b", measure.value, eq.value,
                  eq.phase);
           errors++;
         end
         measure_terms++;
       end
-    end
-  end
-
-  // the timing detector product, a cycle after each pair starts its pass
-  always @(negedge clk) begin
-    if (rst_ni && monitor_on && detector.valid) begin
-      longint want;
-      want = detector_of(detectors_seen);
-      if (detectors_seen >= symbols_driven) begin
-        $error("detector product with no symbol driven");
-        errors++;
-      end else if (!(!slave_run && detectors_seen >= MeasureFirst - 1
-                     && detectors_seen < MeasureEnd - 1)
-                   && longint'(detector.value) != want) begin
-        // the measurement takes the value field in master mode, where the loop is idle
-        $error("detector of symbol %0d: got %0d, want %0d", detectors_seen, detector.value, want);
-        errors++;
-      end
-      checked_detectors++;
-      detectors_seen++;
     end
   end
 
@@ -452,6 +433,7 @@ module hek_ffe_tb;
     ctl.converge_start = 1'b1;
     run_main_tap = main_tap;
     start_values(main_tap);
+    if (slave && main_tap >= 2) precursor_starts++;
     @(posedge clk);
     #1;
     ctl.converge_start = 1'b0;
@@ -460,7 +442,6 @@ module hek_ffe_tb;
     // symbols of this run are numbered from zero
     symbols_driven = 0;
     symbols_seen   = 0;
-    detectors_seen = 0;
   endtask
 
   task automatic reset_all();
@@ -545,9 +526,10 @@ module hek_ffe_tb;
     repeat (30) @(posedge clk);
     stop_and_read();
 
-    // run 4: slave mode, where only the first 1024 errors are held off the taps
+    // run 4: slave mode, where only the first 1024 errors are held off the taps and the
+    // taps ahead of the main tap stay at their start values, f[M - 2] at -3/32
     cfg = CfgReset;
-    converge(int'($urandom_range(NumFfeTaps - 1)), 1'b1);
+    converge(2 + int'($urandom_range(NumFfeTaps - 3)), 1'b1);
     fork
       drive_symbols(1300, 1'b0, -1);
       for (int k = 0; k < 6; k++) begin
@@ -558,6 +540,14 @@ module hek_ffe_tb;
     repeat (30) @(posedge clk);
     stop_and_read();
 
+    // run 5: slave mode with the main tap at 1, so f[0] stays 0 and no tap starts at -3/32
+    cfg = CfgReset;
+    converge(1, 1'b1);
+    drive_symbols(1100, 1'b1, -1);
+    repeat (30) @(posedge clk);
+    stop_and_read();
+    for (int i = 0; i < 3; i++) read_tap(0, StoppedBound);
+
     repeat (20) @(posedge clk);
     if (symbols_seen != symbols_driven) begin
       $error("%0d symbols driven, %0d outputs", symbols_driven, symbols_seen);
@@ -565,7 +555,7 @@ module hek_ffe_tb;
     end
     if (saturated_high == 0 || saturated_low == 0 || saturated_z == 0 || checked_reads < 25
         || updates == 0 || held_updates < 500 || updates_after_hold == 0 || main_tap_moves == 0
-        || main_tap_kept == 0 || deferred_pairs < 2 || checked_detectors < 2000
+        || main_tap_kept == 0 || deferred_pairs < 2 || precursor_starts == 0 || precursor_holds < 100
         || measure_terms < 2 * 2 * MeasurePairs || master_gear_updates[0] == 0
         || master_gear_updates[1] == 0 || master_gear_updates[2] == 0) begin
       $error(
@@ -580,8 +570,9 @@ module hek_ffe_tb;
              held_updates, updates_after_hold);
     $display("hek_ffe_tb: master mode, %0d, %0d and %0d updates in gears 0, 1 and 2",
              master_gear_updates[0], master_gear_updates[1], master_gear_updates[2]);
-    $display("hek_ffe_tb: master mode, main tap moved %0d and kept %0d times; %0d detector products, %0d deferred pairs",
-             main_tap_moves, main_tap_kept, checked_detectors, deferred_pairs);
+    $display("hek_ffe_tb: master mode, main tap moved %0d and kept %0d times; %0d deferred pairs",
+             main_tap_moves, main_tap_kept, deferred_pairs);
+    $display("hek_ffe_tb: slave mode, %0d updates kept off the precursor taps", precursor_holds);
     if (errors == 0) $display("hek_ffe_tb: PASS");
     else $fatal(1, "hek_ffe_tb: FAIL with %0d errors", errors);
     $finish;
