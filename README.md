@@ -13,7 +13,7 @@ clock and is written in SystemVerilog for IHP SG13G2.
            raw y │  │ echo estimate        └──── err ──────┤
                  ▼  │                                      ▼
               hek_ecctl ◄──► hek_lanes                  hek_timing ──► pi_*_o
-              schedule,      24 lanes x 8 words         Gardner, 2nd order
+              schedule,      24 lanes x 8 words         Mueller-Mueller, 2nd order
               sums, TDR      correlate/filter/LMS
                  │              ▲ tail estimate
                  └──► hek_ectail (one-pole tail, uses the FFE multipliers in PROBE to LOAD)
@@ -43,8 +43,9 @@ clock and is written in SystemVerilog for IHP SG13G2.
   most a programmed number of windows, with a status bit when the bound ran out.
 - In master mode the FFE main tap moves to the stronger T/2 phase at the end of the
   equalizer's hold.
-- Slave-mode timing recovery with a Gardner detector on the equalizer input and a
-  second-order loop, 64 phase steps per symbol.
+- Slave-mode timing recovery with a Mueller-Mueller detector on the slicer input and
+  the decisions and a second-order loop, 64 phase steps per symbol. The slave's FFE
+  keeps its taps ahead of the main tap fixed, so the loop has a phase to lock to.
 - Strobe spacing checks on every gap and pair, strobe-loss detection.
 - APB3 registers with one wait state, coefficient readback and one interrupt.
 
