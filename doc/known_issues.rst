@@ -209,9 +209,6 @@ Weaknesses
 - The single-instance testbench's stand-in for a master's probe cannot follow a
   START in DATA or a quick STOP and START in slave mode, so ``retrain_slave`` and
   ``link_all`` drive the far end themselves.
-- In slave mode a pair cut short by an extra strobe reaches the timing loop about
-  four cycles later than usual, so its step could go out one slot late. This comes
-  only after a spacing violation, which ends the attempt, and no test reaches it.
 - An EC_FREEZE or gear write that completes in slot cycle 7 or 8 takes effect one
   update later than the cycle after the write, because the lane command is built
   a cycle ahead. ``probe_init`` and ``tail_freeze`` therefore time their
