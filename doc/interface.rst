@@ -115,6 +115,52 @@ no APB transfer is accepted, no TX request is raised and no decision is valid.
 The PCS code 2'b10 is not a PAM3 symbol. It is sent as 0 and sets the
 ``TX_CODE`` interrupt status bit.
 
+Port timing
+~~~~~~~~~~~
+
+The APB master, the PCS and the converters sit beside the block on the same die,
+and each side of a port gets a third of the 13.333 ns cycle. Every port but
+``clk_i`` is timed against the rising edge of ``clk_i`` with the budgets below,
+``rst_ni`` included, and the block is signed off with them at the slow and the
+fast corner (``make pnr``).
+
+.. list-table:: Port budgets
+   :header-rows: 1
+
+   * - delay outside the block
+     - max
+     - min
+   * - input, after the edge
+     - 4.444 ns
+     - 0.4 ns
+   * - output, before the next edge
+     - 4.444 ns
+     - -0.4 ns
+
+An input is therefore settled 4.444 ns after the edge and keeps its old value for
+0.4 ns, and an output must be settled 4.444 ns before the next edge and keeps its
+old value for 0.4 ns after it.
+
+The APB response is the only output that depends on inputs of the same cycle.
+``pready_o``, ``pslverr_o`` and ``prdata_o`` are decoded from the APB inputs
+through the address decode and read mux of the register file, so these paths
+carry both budgets and have the remaining third of the cycle inside the block.
+
+.. list-table:: Outputs that depend on inputs of the same cycle
+   :header-rows: 1
+
+   * - output
+     - inputs
+   * - ``pready_o``
+     - ``psel_i``, ``penable_i``, ``rst_ni``
+   * - ``pslverr_o``
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[7:2]``, ``rst_ni``
+   * - ``prdata_o``
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[7:2]``
+
+``rst_ni`` reaches ``pready_o`` and ``pslverr_o`` only through the mask that keeps
+them low during reset.
+
 Symbol slots
 ------------
 
@@ -156,23 +202,26 @@ apart, so after an extra or missing strobe the pairing stays shifted by one samp
 The correlation then simply loads every tap one position over.
 
 Strobe checks run in every phase except IDLE and FAIL. The first strobe seen after
-entering a checked phase from IDLE or FAIL arms the gap check, and the first
-phase-1 strobe arms the pair check. A gap outside 4 to 6 or a pair outside 9 to 11
-sets ``STROBE_ERR`` and is a spacing violation (see the phase machine). If no
+entering a checked phase from IDLE or FAIL arms the gap check, and the first phase-1
+strobe arms the pair check. A gap outside 4 to 6 or a pair outside 9 to 11 sets
+``STROBE_ERR`` and is a spacing violation (see the phase machine). A gap longer than
+6 cycles or a pair longer than 11 is flagged at the strobe that ends it. If no
 strobe arrives in 32 consecutive cycles of a checked phase, the phase becomes FAIL
 with cause ``STROBE_LOSS`` in the next cycle.
 
 Phase of a pair
 ~~~~~~~~~~~~~~~
 
-The phase machine changes phase only at slot cycle 0, except for strobe loss and
-for START or STOP while no slot starts (below). Every pair belongs to the phase of
-its slot, and all per-pair processing follows that phase, even the parts that
-finish in a later slot. A result that completes with pair *n* can change the phase
-at the start of slot *n* + 2 at the earliest (energy blocks), and a result of
-symbol *m* of the equalizer at the start of slot *m* + 3 (slicer, MSE, activity).
-These latencies are exact, so the reference model reproduces every phase change
-to the slot.
+The phase machine changes phase only at slot cycle 0, except for strobe loss and for
+START or STOP while no slot starts (below). Every pair belongs to the phase of its
+slot, and all per-pair processing follows that phase, even the parts that finish in
+a later slot. When the phase changes between slots, each sample follows the phase in
+force when it arrives, for the DC loop and the energy blocks, and the equalizer
+takes the pair only if its phase-1 sample came in CONVERGE or DATA. A result that
+completes with pair *n* can change the phase at the start of slot *n* + 2 at the
+earliest (energy blocks), and a result of symbol *m* of the equalizer at the start
+of slot *m* + 3 (slicer, MSE, activity). These latencies are exact, so the reference
+model reproduces every phase change to the slot.
 
 Transmit path
 -------------
@@ -194,9 +243,11 @@ from ``HEK_PN_SEED``. In every PROBE, CORRELATE and LOAD slot the feedback bit i
 f = (s[14] xor s[13]) or (s == 0), the symbol is +1 for f = 1 and -1 for f = 0, and
 s becomes {s[13:0], f}. The all-zero state therefore cannot persist. Slots are
 counted from the first PROBE slot, which is slot 0 of the attempt and sends x[0].
-PROBE lasts 96 slots (the lead-in x[0] to x[95]), CORRELATE the 32,767 slots of
-one period (x[96] to x[32862]), and the PN sequence continues through LOAD. Since
-the sequence repeats every 32,767 symbols, x[m] = x[m + 32767] for m in 0 to 95.
+The probe is the lead-in and the one period, x[0] to x[32862]: PROBE lasts 96 slots
+(the lead-in x[0] to x[95]) and CORRELATE the 32,767 slots of the period (x[96] to
+x[32862]). Since the sequence repeats every 32,767 symbols, x[m] = x[m + 32767] for
+m in 0 to 95. The sequence goes on in LOAD only so that the residual check measures
+the cancelled echo.
 
 Every PCS symbol taken is sent exactly once, in the slot that took it. No symbol
 is taken outside CONVERGE and DATA.
@@ -296,10 +347,12 @@ Word order and the head index
 
 All lanes rotate together, so in every cycle each lane presents the word with the
 same index w at its head, which is tap 8l + w. At slot cycle 0 the head index is h
-(three bits). It is reset to 0 at the first PROBE slot. Every pass rotates eight
-times and leaves h unchanged. Update cycle u (0 or 1) of a slot presents word
-(h + u) mod 8 and then advances, so a slot with k update cycles leaves h + k. Slots
-without LMS have no update cycles.
+(three bits). It is reset to 0 at the first PROBE slot, which renames the words, so
+an EC readback from that slot until the first correlation pass returns an
+unspecified word of the tap's lane. Every pass rotates eight times and leaves h
+unchanged. Update cycle u (0 or 1) of a slot presents word (h + u) mod 8 and then
+advances, so a slot with k update cycles leaves h + k. Slots without LMS have no
+update cycles.
 
 Correlation and load
 ~~~~~~~~~~~~~~~~~~~~
@@ -602,7 +655,7 @@ keeps the sum of these below 3 * 2^-16 / (1 - r) LSB. At the reset pole that is
 0.002 LSB, half the step of t_p >>> 8, so t_p keeps its 16 fraction bits. The
 block's own u rounds its decay as well, by up to 2^-16 of a symbol in a pair,
 and k_p carries that into the product. Measured against k_p times the block's
-u, the bound is therefore (3 + |k_p|) * 2^-16 / (1 - r) LSB with k_p in LSB,
+u, the bound is therefore (3 + abs(k_p)) * 2^-16 / (1 - r) LSB with k_p in LSB,
 for example 0.018 LSB at the reset pole with k_p at 24 LSB, which a coarse
 ``TAIL_STEP`` can reach. A check of t_p against k_p * u in the block's own
 arithmetic must allow this wider bound.
@@ -902,7 +955,7 @@ update driven by err[k] (unless ``FFE_FREEZE``) is
 The step is truncated towards zero, because a floor would bias every tap whose
 input is often negative while the error sign correlates with it.
 
-In slave mode (``ROLE`` = 1 at m_c) the precursor taps f[i] with i < M, M the
+In slave mode (the attempt's ``ROLE`` is 1) the precursor taps f[i] with i < M, M the
 ``FFE_MAIN`` read at m_c, take no update, and f[M - 2] starts at -3 * 2^13 (-3/32)
 instead of 0 when M >= 2. The timing loop then has something to hold on to: the
 Mueller-Mueller detector below locks the sampling phase where the first precursor at
@@ -967,9 +1020,9 @@ at 100 ppm a window that closed a 1,024-symbol hold picked the weaker phase, aft
 which the master's equalizer never converged (slicer SNR near 9 dB). The window
 therefore closes a hold of 8,192 symbols. The slave has heard the master for
 7,936 - 2d symbols when the window opens (d the one-way delay, 7,856 on 1,000 m),
-and with the default loop gains its phase error decays with a time constant of
-about 2,100 symbols, so a few hundredths of a symbol of motion remain by then. It is 256 pairs because 64 pairs picked the wrong phase on some
-seeds of the 1,000 m cable in the double-precision twin. The master's FFE and DFE
+and with the default loop gains its phase moved by at most 0.14 symbol in the
+8,192 symbols after the window in the double-precision twin (see Timing recovery).
+It is 256 pairs because 64 pairs picked the wrong phase on some seeds of the 1,000 m cable in the double-precision twin. The master's FFE and DFE
 gears count from m_c + 7,168 (see Gears), so that the master adapts with the same
 schedule after its hold as a slave does.
 
@@ -979,53 +1032,73 @@ tap stays at M.
 Timing recovery
 ---------------
 
-In slave mode (``ROLE`` = 1) a second-order loop moves the sampling phase so that
-the far end's symbols are sampled at the same point of the pulse. Its detector is
-the Mueller-Mueller timing function on the slicer input and the decisions:
+In slave mode (the attempt's ``ROLE`` is 1) a second-order loop moves the sampling
+phase so that the far end's
+symbols are sampled at the same point of the pulse. Its detector is the
+Mueller-Mueller timing function on the slicer input and the decisions:
 
     u = d[m - 1] * q[m] - d[m] * q[m - 1]
 
 with q and d taken as 0 for symbols before m_c. u is 22-bit signed and is 0 while
-the decisions are 0. Its mean is the first postcursor left at the slicer minus the
-first precursor. The DFE removes the postcursor, so the loop locks where the first
-precursor is zero, which the fixed precursor taps of the slave's FFE place on the
-rising edge of the pulse (see FFE). The loop runs once per symbol m of a CONVERGE or
-DATA pair with m - m_c >= 256 while ``ROLE`` is 1 and ``TIMING_FREEZE`` is 0:
+the decisions are 0. Its mean is 2/3 of the first postcursor left at the slicer
+less 2/3 of the first precursor, in q units. Once the DFE has learned b[1] the postcursor
+is gone, so the loop locks where the first precursor is zero, and the fixed
+precursor taps of the slave's FFE place that point on the rising edge of the pulse
+(see FFE). The loop runs once per symbol m of a CONVERGE or DATA pair with
+m - m_c >= 256 in slave mode while ``TIMING_FREEZE`` is 0:
 
     integ = sat22(integ + u)
-    pacc = sat32(pacc + (u <<< (KI_SHIFT - KP_SHIFT)) + integ)
+    pacc = sat32(pacc + (u <<< g) + integ)
 
-where a ``KP_SHIFT`` above ``KI_SHIFT`` counts as equal to it. The gains and
-``TIMING_FREEZE`` for symbol m are those in force at the phase-1 strobe of pair m. When
-pacc >= 2^(14 + KI_SHIFT), 2^(14 + KI_SHIFT) is subtracted and a step later
+The gain g is ``KI_SHIFT`` while the loop acquires and ``KI_SHIFT`` - ``KP_SHIFT``
+(0 when ``KP_SHIFT`` is above ``KI_SHIFT``) once it tracks. The loop acquires from
+m_c until the mse after symbol m has been below ``GATE_THR`` for the 1,024
+consecutive symbols m - 1,023 to m, and tracks from symbol m + 1 to the end of the
+attempt. The symbols are counted from m_c in slave mode whatever ``TIMING_FREEZE``
+is, and each symbol is judged against ``GATE_THR`` as for the MSE gate (see
+CONVERGE and DATA). The gains and ``TIMING_FREEZE`` for symbol m are those in force
+at the phase-1 strobe of pair m.
+
+When pacc >= 2^(14 + KI_SHIFT), 2^(14 + KI_SHIFT) is subtracted and a step later
 (``pi_dir_o`` = 0) falls due. When pacc <= -2^(14 + KI_SHIFT), it is added and a
-step earlier falls due. The decision d[m] is made in slot m + 2, so a loop step due
-from symbol m is issued in slot cycle 2 of slot m + 3, whichever cycle of slot m + 2
-it fell due in. integ and pacc are cleared at the first CONVERGE slot, and the loop
-holds them while it does not run. With the default ``KI_SHIFT`` of 13 the integrator
-covers about 240 ppm.
+step earlier falls due. A loop step due from symbol m is issued in slot cycle 2 of
+the first slot that starts at least 18 cycles after the phase-1 strobe of pair m.
+With slots of 9 to 11 cycles that is slot m + 3, because d[m] is made in slot m + 2.
+The step is issued in that slot whatever the phase is then. When the strobes stop
+before that slot, it is issued in the first slot after they resume. Two loop steps
+can meet in one slot only after a slot was cut by an extra strobe or the strobes
+stopped. The step of the earlier symbol is then issued and the other is lost, and
+a step whose slot ends before its cycle 2 is lost. integ and pacc
+are cleared at the first CONVERGE slot, and the loop holds them while it does not
+run. With the default ``KI_SHIFT`` of 13 the integrator covers about 240 ppm.
 
 A decision-directed loop needs an equalizer that is already close, while the
-equalizer needs a phase that holds still, so the slave acquires at 100 ppm more
-slowly than a detector without decisions would. The start of the loop at
-m - m_c = 256 and the tap of -3/32 were chosen in the double-precision twin
-(``make twin-timing`` runs the default settings). Over 48 runs (the 1,000 m cable on
-six channel seeds and the other slave cables on two, at +100, +50, 0 and -100 ppm)
-every run reached DATA with no symbol error, the slowest 47,000 symbols after m_c at
-+100 ppm, against 7,000 to 20,000 in most runs. A loop start at 128 or 384 symbols
-left one or two of the same runs without DATA before the CONVERGE timeout.
+equalizer needs a phase that holds still. While the loop acquires, its proportional
+term is 2^``KP_SHIFT`` times stronger, so the phase follows the drift closely enough
+for the equalizer to converge. Once the mse shows an open eye, the loop settles to
+its tracking gain, whose phase jitter is lower. The start of the loop at
+m - m_c = 256, the switch after 1,024 symbols below ``GATE_THR`` and the tap of
+-3/32 were chosen in the double-precision twin. Over 128 runs (the 1,000 m cable on
+five channel seeds at eight far-end phases, and the short, tail and 300 m cables on
+two seeds at four phases, all at +100 and -100 ppm) every run reached DATA with no
+symbol error and at least 24.8 dB over its first 2,000 DATA symbols. Half of them
+entered DATA within 5,300 symbols of m_c and nine in ten within 13,700, but the
+slowest took 49,554, just past the CONVERGE timeout of 49,152 (the tail cable on
+seed 1 at far-end phase 0.75 and -100 ppm), so such a slave needs a retry.
+``make twin-timing`` runs part of this grid. Without the acquisition gain, 14 of
+the same 128 runs failed, 11 of them on the 1,000 m cable at -100 ppm, where the
+phase ran away.
 
 In slave mode the FFE and DFE skip every update driven by err[k] with
 k - m_c < 1,024 (8,192 in master mode, above), and the gear ages count from m_c.
 
-A write of ``HEK_STEP`` requests one manual step in either mode, which is issued in
-slot cycle 2 of the first slot that starts at least two cycles after the write
-completes. A manual request written while one is pending replaces it, unless the
-write completes in the cycle the pending step is issued, in which case the new
-request waits for the next slot. When a manual step is issued in a slot in which a
-loop step is due, the loop's step is lost. A loop step already due is issued even
-if a new CONVERGE begins before its slot. At most one step
-is issued per slot, and ``pi_dir_o`` holds its value until the next step.
+A write of ``HEK_STEP`` with REQUEST set requests one manual step in either mode,
+which is issued in slot cycle 2 of the first slot that starts at least two cycles
+after the write completes (see Collisions on one register for a second request). A
+write with REQUEST clear does nothing and leaves a pending request as it is. When a
+manual step is issued in a slot in which a loop step is due, the loop's step is
+lost. At most one step is issued per slot, and ``pi_dir_o`` holds its value until
+the next step.
 
 Phase machine
 -------------
@@ -1166,9 +1239,9 @@ sides, the settings of the two ends must satisfy these relations. d is the one-w
 cable delay in symbols (at most 40 for 1,000 m). L, ``SETTLE_EXP``, ``SLAVE_QUIET``
 and ``QUIET_TIMEOUT`` are the slave's settings in the first four rows, ``WIDTH``,
 ``UNIT``, ``QUIET_BLOCKS``, ``PEER_BLOCKS`` and ``PEER_TIMEOUT`` the master's, and in
-the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to eighth rows
-``KP_SHIFT``, ``KI_SHIFT`` and ``QUIET_TIMEOUT`` are the slave's and ``CONV_TIMEOUT``
-the master's, and the ninth row holds the slave's settings alone.
+the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
+``KP_SHIFT``, ``KI_SHIFT``, ``FFE_MAIN`` and ``QUIET_TIMEOUT`` are the slave's and
+``CONV_TIMEOUT`` the master's, and the tenth row holds the slave's settings alone.
 
 .. list-table::
    :header-rows: 1
@@ -1194,13 +1267,18 @@ the master's, and the ninth row holds the slave's settings alone.
      - an armed slave's timer, restarted when its run began, outlasts the master's
        probe and the slave's own quiet window
      - 65,536 > 37,117
-   * - ``KP_SHIFT`` <= 3 and ``KI_SHIFT`` >= 11
-     - the slave's phase moves by about 0.05 symbol at most after the master's phase
-       window opens, 7,936 - 2d symbols after the master's first CONVERGE symbol
-       reaches it, measured on the 1,000 m cable in the double-precision twin for
-       ``KI_SHIFT`` 11 to 15 (with ``KP_SHIFT`` 4 it moved by up to 0.2 symbol, and
-       did not always settle at ``KI_SHIFT`` 11 or 12)
-     - 3 <= 3, 13 >= 11
+   * - ``KP_SHIFT`` = 3 and ``KI_SHIFT`` = 13
+     - the slave acquired within the CONVERGE timeout in 127 of the 128 twin runs of
+       Timing recovery, and on the 1,000 m cable (80 runs) its phase moved by at most
+       0.14 symbol in the 8,192 symbols after the master's phase window, which opens
+       7,936 - 2d symbols after the master's first CONVERGE symbol reaches it. Other
+       gains were not measured with the acquisition gain
+     - 3 = 3, 13 = 13
+   * - ``FFE_MAIN`` >= 2 in slave mode
+     - the slave's FFE has its fixed tap f[``FFE_MAIN`` - 2], without which the loop
+       has no lock point on the rising edge (in the twin no run with ``FFE_MAIN`` 0 or 1
+       on the 1,000 m cable reached DATA)
+     - 3 >= 2
    * - 2^(1 - ``KI_SHIFT``) * 10^6 >= 100
      - the slave's integrator covers the 100 ppm offset (in ppm)
      - 244 >= 100
@@ -1211,7 +1289,10 @@ the master's, and the ninth row holds the slave's settings alone.
    * - L + 2^``SETTLE_EXP`` + 2^``HOLD_EXP`` + 256 * ``GATE_WINDOWS`` + 2,079 <= 60,000
      - a slave whose symbols are good from the end of its equalizer hold enters DATA
        within 60,000 symbols of its probe end (slot 32,863) even when its MSE gate
-       runs out
+       runs out. The symbols are good only once the timing loop has acquired, which
+       took up to 49,554 symbols after m_c in the twin (see Timing recovery), and the
+       gate then passes at its next window end, because the loop tracks only after
+       1,024 symbols below ``GATE_THR``
      - 36,896 <= 60,000
 
 These orders then converge:
@@ -1272,14 +1353,18 @@ CONVERGE and DATA
 ~~~~~~~~~~~~~~~~~
 
 For each symbol m of a CONVERGE pair, the symbol is good when mse (after m) is below
-``DATA_THR``, the latest completed activity window was active, and m is past the
-equalizer hold (m - m_c >= 1,024 in slave mode, 8,192 in master mode). DATA can
-therefore begin no earlier than slot m_c + 8,192 + 2^``HOLD_EXP`` + 2 in master
-mode. Without the last condition a master whose unit main tap already gives a low
-mse would pass decisions from an equalizer that does not adapt yet, and its reload
-would fall inside DATA. A good-symbol counter
-counts consecutive good symbols and restarts at 0 on a bad one. At the first
-CONVERGE slot it restarts at 0.
+``DATA_THR``, the latest activity window completed by m was active (a window that
+ends with m counts for m), and m is past the equalizer hold (m - m_c >= 1,024 in
+slave mode, 8,192 in master mode). DATA can therefore begin no earlier than slot
+m_c + 8,192 + 2^``HOLD_EXP`` + 2 in master mode. Without the last condition a master
+whose unit main tap already gives a low mse would pass decisions from an equalizer
+that does not adapt yet, and its reload would fall inside DATA. A good-symbol
+counter counts consecutive good symbols and restarts at 0 on a bad one. At the first
+CONVERGE slot it restarts at 0. A symbol m is judged against ``DATA_THR``,
+``GATE_THR``, ``GATE_WINDOWS``, ``LOSS_THR`` and ``ACT_MIN`` in slot m + 2, where
+its decision is made, at a cycle that is not specified. A write that completes in
+that slot may apply to symbol m or only from symbol m + 1 on, so firmware that needs
+a given symbol judged by a new value writes it before slot m + 2 starts.
 
 A good-symbol count alone lets a master enter DATA at about 20 dB of slicer SNR,
 so DATA entry also waits on the MSE gate. The symbol m0 at which the counter
@@ -1307,11 +1392,6 @@ the number of window ends from m0 + 1 to m is at least ``GATE_WINDOWS``, and at 
 itself when ``GATE_WINDOWS`` is 0 at m0. A wait therefore lasts at most
 256 * ``GATE_WINDOWS`` symbols, and a block whose MSE never passes the gate still
 enters DATA on the good-symbol count, so a link never fails on the gate alone.
-A symbol m is judged against ``DATA_THR``, ``GATE_THR`` and ``GATE_WINDOWS``
-after the phase-1 strobe of pair m and before slot m + 2 starts, and the cycle
-inside that stretch is not specified. A write that completes in it may apply to
-symbol m or only from symbol m + 1 on, so firmware that needs a given symbol
-judged by a new value writes it before the phase-1 strobe of that symbol's pair.
 A write during a wait leaves the window ends already counted as counted. The
 counter reaches 2^``HOLD_EXP`` when it becomes at least that value, so a
 ``HOLD_EXP`` lowered below the running count starts the wait at the next good
@@ -1366,12 +1446,23 @@ always goes to BACKOFF and leaves the count as it is, even at zero. A spacing vi
 LOAD, HOLD or CONVERGE is a failed attempt with cause ``SPACING`` at the next slot start.
 In BACKOFF it only sets ``STROBE_ERR``.
 
-The backoff LFSR is 16 bits, b = {b[14:0], b[15] xor b[14] xor b[12] xor b[3]},
-with a 1 forced into the feedback when b is 0. It advances at every slot start in
-every phase and is loaded with ``SEED`` at reset and on every write of
-``HEK_BACKOFF``. BACKOFF lasts (b[WIDTH-1:0] * ``UNIT``) + 1 slots, with b taken at
-the slot where BACKOFF begins (before that slot's advance). WIDTH 0 gives one slot,
-and so does every BACKOFF of a slave (``ROLE`` = 1).
+The backoff LFSR is 16 bits, b = {b[14:0], b[15] xor b[14] xor b[12] xor b[3]}, with
+a 1 forced into the feedback when b is 0. It advances at every slot start in every
+phase, and the new value shows from slot cycle 0. It is loaded with ``SEED`` at
+reset and on every write of ``HEK_BACKOFF`` (see Collisions on one register).
+
+WIDTH and b are taken at the slot where BACKOFF begins, b before that slot's
+advance. BACKOFF counts its slots in units of ``UNIT`` slots from its first slot,
+and QUIET begins one slot after the unit boundary at which b[WIDTH-1:0] units are
+complete, so with a steady ``UNIT`` BACKOFF lasts (b[WIDTH-1:0] * ``UNIT``) + 1
+slots. A unit ends with the first of its slots whose count reaches the ``UNIT`` in
+force. A change of ``UNIT`` therefore applies to the unit under way, and units
+already counted keep their length. A ``UNIT`` of 0 ends the wait at the next unit
+boundary, which is the one before the current slot when no slot of the unit under
+way has been counted yet. WIDTH 0 gives one slot, and so does every BACKOFF of a
+slave (``ROLE`` = 1). For example, with ``SEED`` 0x1234 written two cycles before a
+slot start S, WIDTH 4 and ``UNIT`` 1, a BUSY failure at the slot start S + 20 takes
+b = 0x2469 (one advance, at S + 10), and BACKOFF lasts 10 slots.
 
 START, STOP and retrain
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1386,20 +1477,21 @@ first, then START, then a spacing violation, then the phase's own transitions
 CONVERGE timeout, a finished quiet window over the QUIET timeout, and a spacing
 violation in DATA over link loss). A START, STOP, spacing violation or strobe loss
 during the gate's wait ends it like any other CONVERGE slot, and nothing of the
-wait carries over to the next CONVERGE. A command written in
-the cycle that strobe loss is detected wins, and FAIL follows a cycle later if the
-strobes are still absent. Strobe loss is not a failed attempt: it uses no retry
-and sets FAILED only, even in DATA.
+wait carries over to the next CONVERGE. A command that takes effect in the cycle
+that strobe loss is detected wins, and FAIL follows a cycle later if the strobes are
+still absent. Strobe loss is not a failed attempt: it uses no retry and sets FAILED
+only, even in DATA.
 
 Energy thresholds are compared when the block result arrives, and a result that
-arrives in the slot of an energy restart is dropped. A ``QUIET_BLOCKS`` of 0 acts
-as 1, and a timeout of 0 fails at the first slot start after entry. BACKOFF reads
-``UNIT`` in every slot, so a change applies at once, and a ``UNIT`` of 0 gives one
-slot. When QUIET is entered between slots, its timer, block count and energy
-restart begin at the next slot start. RETRIES_LEFT resets to 0. Every write of
-``HEK_TRAIN`` also writes RETRIES, which is used at the next START. A START from DATA is a retrain: decisions stop at
-that boundary and QUIET begins. The phase machine's timers count slots, so a phase
-that waits on slots ends only through strobe loss, START or STOP when strobes stop.
+arrives in the slot of an energy restart is dropped. When QUIET is entered between
+slots, its timer, block count and energy restart begin at the next slot start. A
+``QUIET_BLOCKS`` of 0 acts as 1, and a timeout of 0 fails at the first slot start
+after the QUIET timer begins, which after an entry between slots is the second slot
+start after entry. RETRIES_LEFT resets to 0. Every write of ``HEK_TRAIN`` also
+writes RETRIES, which is used at the next START. A START from DATA is a retrain:
+decisions stop at that boundary and QUIET begins. The phase machine's timers count
+slots, so a phase that waits on slots ends only through strobe loss, START or STOP
+when strobes stop.
 
 Fail causes
 ~~~~~~~~~~~
@@ -1530,7 +1622,7 @@ return 0. Unused bits read 0 and ignore writes.
    * - 0x50
      - ``HEK_AGC_DC``
      - RO
-     - [5:0] AGC code, [31:12] dc
+     - [5:0] AGC code (0), [31:12] dc
    * - 0x54
      - ``HEK_MSE``
      - RO
@@ -1569,12 +1661,18 @@ return 0. Unused bits read 0 and ignore writes.
      - [15:0] K0 (0), [31:16] K1 (0)
 
 Every configuration field is live: it applies from the cycle after the write, with
-these exceptions. ``CONV_LATENCY``, ``PN_SEED``, ``ROLE``, ``POLE`` and ``TAIL_EN`` are
-sampled when QUIET is entered and hold for the attempt, because changing them
-mid-attempt would misalign the taps or the tail. The gear fields are read per
-update, so a gear change applies to the next update. The tail's LMS takes
-``EC_FREEZE`` and ``TAIL_STEP`` once per slot, in slot cycle 3 (see LMS of the
-tail).
+these exceptions. The transitions of a slot start are decided in the phase-1 strobe
+cycle before it, with the values in force in that cycle, so a write that completes
+in that cycle is first used at the next slot start, the fields sampled at QUIET
+entry included. ``CONV_LATENCY``, ``PN_SEED``, ``ROLE``, ``POLE`` and ``TAIL_EN``
+are sampled when QUIET is entered and hold for the attempt, because changing them
+mid-attempt would misalign the taps or the tail. The EC takes ``EC_FREEZE``, its
+gears and ``CHECK_SHIFT`` for an update cycle in the cycle before it, so a write
+that completes in slot cycle 7 first governs update cycle 9, and one that completes
+in cycle 8 the next slot's updates. The FFE and DFE update driven by err[k] is made
+in slot k + 3 and reads ``FFE_FREEZE``, ``DFE_FREEZE`` and its gear there, at a
+cycle that is not specified. The tail's LMS takes ``EC_FREEZE`` and ``TAIL_STEP``
+once per slot, in slot cycle 3 (see LMS of the tail).
 
 Collisions on one register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1589,11 +1687,20 @@ Collisions on one register
    * - START and STOP in one write
      - STOP
    * - START or STOP written while an earlier one is pending
-     - the later write replaces the pending one
-   * - ``HEK_STEP`` written while a step is pending
-     - the later request replaces the pending one
-   * - ``HEK_BACKOFF`` written in the cycle the LFSR advances
-     - the seed is loaded, the advance is lost
+     - the later write replaces the pending one, unless it completes in the phase-1
+       strobe cycle before the slot start at which the pending one takes effect.
+       The pending one then takes effect there and the later one at the next slot
+       start (a STOP completing at S - 4 and a START at S - 1, S a slot start, give
+       IDLE at S and QUIET at the next slot start)
+   * - ``HEK_STEP`` written with REQUEST while a step is pending
+     - the later request replaces the pending one, unless the write completes in
+       slot cycle 1 or 2 of the slot in which the pending step is issued. The
+       pending step then goes out and the new request waits for the next slot
+   * - ``HEK_BACKOFF`` written near a slot start
+     - ``SEED`` is in the LFSR from the second cycle after the write completes, and
+       its first advance is at the first slot start at least three cycles after the
+       write. A write that completes in either of the two cycles before a slot start
+       therefore loses that slot start's advance
    * - ``HEK_COEF_SEL`` written while a capture is pending
      - VALID clears, the new index is captured, the old one is dropped
    * - a read of ``HEK_COEF_DATA`` in the cycle its capture lands
@@ -1611,14 +1718,17 @@ never captured, and neither is BANK 3. ``COEF_READY`` is set when VALID rises.
 ``HEK_COEF_DATA`` resets to 0 with VALID clear. A read that ends in PSLVERR
 returns 0.
 
-In CONVERGE and DATA an FFE or DFE word is captured within two slots of the
-request. In the other phases it is captured within 20 cycles. When the strobes stop
-in CONVERGE or DATA, the capture follows the FAIL that strobe loss brings. The DFE
-taps are cleared eight cycles after reset, so a DFE readback before the first
-CONVERGE returns 0. The EC bank words are cleared in the first nine cycles after
-reset, so an EC readback before the first correlation pass also returns 0, and a
-request made during the clear is captured after it. The EC capture bound is given
-with the echo canceller's TDR scan above.
+An FFE or DFE word requested in CONVERGE or DATA is captured within two slots of the
+request, and one requested in another phase within 20 cycles. The exception is a DFE
+word requested in the last twelve cycles before the first CONVERGE slot m_c, or in
+the first two CONVERGE slots, which is captured by the end of slot m_c + 3. When the
+strobes stop in CONVERGE or DATA, the capture follows the FAIL that strobe loss
+brings. An FFE readback before the first CONVERGE slot after reset returns an
+unspecified value. The DFE taps are cleared eight cycles after reset, so a DFE
+readback before the first CONVERGE returns 0. The EC bank words are cleared in the
+first nine cycles after reset, so an EC readback before the first correlation pass
+also returns 0, and a request made during the clear is captured after it. The EC
+capture bound is given with the echo canceller's TDR scan above.
 
 Interrupt
 ~~~~~~~~~
