@@ -115,6 +115,7 @@ void hek_m_init(struct hek_model *m) {
   m->mse = HEK_MSE_MAX;
   m->tdr_unsure_until = -1;
   m->coef_write_cycle = -1;
+  hek_m_timing_reset(m);
   hek_m_snapshot(m);
 }
 
@@ -197,6 +198,7 @@ void hek_m_cycle(struct hek_model *m, int adc_strobe, int adc_data, int pcs_symb
     hek_m_slot_end_dsp(m);
     m->slot++;
     m->slot_cycle = 0;
+    m->slot_start_cycle = m->cycle + 1;
     m->slot_running = 1;
     hek_m_slot_transition(m);
   } else {
@@ -305,6 +307,9 @@ int hek_model_tdr(void) { return (int)the_model()->tdr; }
 int hek_model_ec_defined(void) { return !the_model()->words_undefined; }
 int hek_model_gate_expired(void) { return the_model()->gate_expired; }
 long long hek_model_gate_start(void) { return the_model()->gate_start; }
+long long hek_model_timing_integ(void) { return the_model()->timing_integ; }
+long long hek_model_timing_pacc(void) { return the_model()->timing_pacc; }
+int hek_model_timing_tracking(void) { return the_model()->timing_tracking; }
 int hek_model_tail_gain(int p) { return p == 0 || p == 1 ? the_model()->tail_k[p] : 0; }
 int hek_model_tail_unit(void) { return the_model()->tail_u; }
 int hek_model_tail_state(int p) { return p == 0 || p == 1 ? the_model()->tail_t[p] : 0; }

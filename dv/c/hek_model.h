@@ -63,6 +63,10 @@ int hek_model_ec_defined(void);
  * in this CONVERGE (-1 before one) */
 int hek_model_gate_expired(void);
 long long hek_model_gate_start(void);
+/* timing loop: integ, pacc, and 1 once the loop tracks */
+long long hek_model_timing_integ(void);
+long long hek_model_timing_pacc(void);
+int hek_model_timing_tracking(void);
 
 /* Stream enable: a stream that is not enabled is not queued (all are enabled
  * after the first reset). */

@@ -106,7 +106,7 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   m->data_ring[ring(n)] = tag == PH_DATA;
   m->eq_last = n;
   hek_m_push(m, HEK_S_SLICER, n, q, d, err);
-  hek_m_timing_symbol(m, n, q, d);
+  hek_m_timing_pair(m, n, q, d);
 
   /* MSE */
   e = hek_sat(hek_asr(err, 4), 11);
@@ -138,13 +138,16 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   }
 }
 
-/* Symbol n against DATA_THR, LOSS_THR, ACT_MIN and the gate, at slot start n + 3.
-   The specification leaves the cycle in slot n + 2 open, and we take its last
-   one, the strobe cycle whose settings this slot start uses anyway. */
+/* Symbol n against DATA_THR, LOSS_THR, ACT_MIN, the gate and the timing loop's
+   acquisition, at slot start n + 3. The specification leaves the cycle in slot
+   n + 2 open, and we take its last one, the strobe cycle whose settings this
+   slot start uses anyway. */
 void hek_m_eq_judge(struct hek_model *m, long long n) {
   int window_end;
   int data;
   if (!m->eq_active || n < m->eq_first || n > m->eq_last) return;
+  hek_m_timing_judge(m, n, m->mse_ring[ring(n)],
+                     hek_field(m->data_gate, HEK_DATA_GATE_THR_MASK, HEK_DATA_GATE_THR_SHIFT));
   window_end = m->window_ring[ring(n)] >= 0;
   data = m->data_ring[ring(n)];
   if (window_end) {

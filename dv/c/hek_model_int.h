@@ -78,6 +78,11 @@ enum {
 #define HEK_STEP_RING 4
 /* first symbol of the timing loop, counted from m_c */
 #define HEK_TIMING_FIRST 256
+/* symbols in a row with mse below GATE_THR before the loop tracks */
+#define HEK_TIMING_ACQUIRE 1024
+/* cycles from a pair's phase-1 strobe to the start of the slot of its step, at least */
+#define HEK_TIMING_STEP_CYCLES 18
+#define HEK_TIMING_WAIT 4
 #define HEK_ARM_BLOCKS 512
 #define HEK_MEASURE_PAIRS 256
 /* f[FFE_MAIN - 2] of a slave at m_c, -3/32 in Q1.18 */
@@ -152,6 +157,23 @@ struct hek_eq_pending {
   int data_pair;
 };
 
+/* a symbol as the timing loop takes it at its phase-1 strobe */
+struct hek_timing_symbol {
+  long long symbol;
+  long long strobe;
+  int32_t q;
+  int d;
+  uint32_t timing;
+  int slave;
+  int frozen;
+};
+
+/* a loop step that waits for its slot */
+struct hek_timing_step {
+  long long strobe;
+  int dir;
+};
+
 struct hek_model {
   /* configuration registers, as written */
   uint32_t ctrl;
@@ -196,6 +218,7 @@ struct hek_model {
   long long slot;
   int slot_running;
   int slot_cycle;
+  long long slot_start_cycle;
   int pair_closed;
   int strobe_phase;
 
@@ -253,11 +276,13 @@ struct hek_model {
   /* timing loop */
   int64_t timing_integ;
   int64_t timing_pacc;
-  int32_t timing_q;
-  int timing_d;
-  int loop_due[HEK_STEP_RING];
-  long long loop_due_slot[HEK_STEP_RING];
-  int loop_due_dir[HEK_STEP_RING];
+  int timing_tracking;
+  long long timing_below;
+  struct hek_timing_symbol timing_ring[HEK_EQ_RING];
+  struct hek_timing_step timing_wait[HEK_TIMING_WAIT];
+  int timing_waiting;
+  long long timing_armed_slot;
+  int timing_armed_dir;
 
   /* transmit */
   int x[HEK_X_RING];
@@ -438,8 +463,12 @@ void hek_m_eq_leave(struct hek_model *m);
 int32_t hek_m_eq_r(const struct hek_model *m, long long n, int p);
 
 /* timing loop (hek_model_timing.c) */
+void hek_m_timing_reset(struct hek_model *m);
 void hek_m_timing_start(struct hek_model *m);
-void hek_m_timing_symbol(struct hek_model *m, long long n, int32_t q, int d);
+void hek_m_timing_pair(struct hek_model *m, long long n, int32_t q, int d);
+void hek_m_timing_judge(struct hek_model *m, long long n, int32_t mse, uint32_t gate_thr);
+void hek_m_timing_symbol(struct hek_model *m, long long n);
+void hek_m_timing_slot(struct hek_model *m, long long slot, long long start_cycle);
 int hek_m_timing_take(struct hek_model *m, long long slot, int *dir);
 
 /* echo tail (hek_model_tail.c) */

@@ -222,6 +222,7 @@ void hek_m_slot_transition(struct hek_model *m) {
   int loss_due;
 
   hek_m_eq_judge(m, s - 3);
+  hek_m_timing_symbol(m, s - 2);
   data_due = m->data_due;
   loss_due = m->loss_due;
   m->data_due = 0;
@@ -367,6 +368,7 @@ void hek_m_slot_transition(struct hek_model *m) {
   } else {
     m->x[s & (HEK_X_RING - 1)] = 0;
   }
+  hek_m_timing_slot(m, s, m->slot_start_cycle);
   hek_m_slot_dsp(m);
   hek_m_eq_slot(m);
   hek_m_push(m, HEK_S_PHASE, s, m->phase, 0, 0);

@@ -59,6 +59,8 @@ static int last_data;
 static int dac[MAX_SLOTS];
 static int slot_phase[MAX_SLOTS];
 static long long last_slot;
+/* first cycle of each slot */
+static long long slot_begin[MAX_SLOTS];
 static long long phase_start[16];
 static long long tx_requests;
 static long long steps;
@@ -198,6 +200,7 @@ static void drain(void) {
   while (hek_model_pop(HEK_S_PHASE, &index, &a, &b, &c)) {
     if (index >= 0 && index < MAX_SLOTS) {
       slot_phase[index] = (int)a;
+      slot_begin[index] = cycle + 1;
       if (index == 0 || slot_phase[index - 1] != a || last_slot != index - 1) {
         phase_start[a] = index;
       }
@@ -347,6 +350,7 @@ static void start_over(void) {
   memset(dac, 0, sizeof(dac));
   memset(slot_phase, 0, sizeof(slot_phase));
   memset(phase_start, -1, sizeof(phase_start));
+  memset(slot_begin, -1, sizeof(slot_begin));
   memset(events, 0, sizeof(events));
   memset(echo, 0, sizeof(echo));
   tail_echo[0] = 0.0;
@@ -1334,22 +1338,35 @@ static void test_link(void) {
 
 /* timing loop and equalizer hold, against our own loop on the model's slicer stream */
 struct loop_setting {
-  long long first;
+  long long first; /* written from slot cycle 0 of slot m_c + first */
   unsigned timing;
   int freeze;
   double precursor;
+  unsigned gate; /* HEK_DATA_GATE */
 };
 
 #define MAX_PLANS 8
+#define ACQUIRE_SYMBOLS 1024
+#define STEP_CYCLES 18
+/* GATE_THR 0, which no mse is below, and 65,535, which the mse falls below within a few hundred symbols */
+#define GATE_NEVER 0x00800000u
+#define GATE_ALWAYS 0x0080FFFFu
 
-/* 0 none, 1 a step later, 2 a step earlier, by slot */
+/* our loop's step by slot and by symbol: 0 none, 1 a step later, 2 a step earlier */
 static int loop_due_at[MAX_SLOTS];
+static int due_of[MAX_SLOTS];
+static long long integ_of[MAX_SLOTS];
+static long long pacc_of[MAX_SLOTS];
 
 static long long clamp_signed(long long value, int bits, long long *hits) {
   long long top = (1LL << (bits - 1)) - 1;
   long long bottom = -top - 1;
   if (value > top || value < bottom) (*hits)++;
   return value > top ? top : (value < bottom ? bottom : value);
+}
+
+static long long floor_shift(long long value, int shift) {
+  return value >= 0 ? value >> shift : -((-value + (1LL << shift) - 1) >> shift);
 }
 
 /* f[M - 2] of a slave at m_c, -3/32 in Q1.18 */
@@ -1378,6 +1395,9 @@ static struct {
   const struct loop_setting *plan;
   int plans;
   long long next;
+  long long mse;
+  long long below;
+  long long track_from;
   long long integ;
   long long pacc;
   long long integ_hits;
@@ -1397,8 +1417,11 @@ static void ours_start(int role, long long mc, const struct loop_setting *plan, 
   ours.plan = plan;
   ours.plans = plans < MAX_PLANS ? plans : MAX_PLANS;
   ours.next = mc;
+  ours.mse = (1 << 20) - 1;
+  ours.track_from = -1;
 }
 
+/* the setting in force at the phase-1 strobe of pair m */
 static int plan_index(long long m) {
   int current = 0;
   int p;
@@ -1415,63 +1438,114 @@ static void ours_to(long long last) {
     const struct loop_setting *set = &ours.plan[current];
     int kp = (int)(set->timing & 15u);
     int ki = (int)((set->timing >> 8) & 15u);
-    int gain = kp > ki ? 0 : ki - kp;
+    int tracking = ours.track_from >= 0 && m >= ours.track_from;
+    int gain = !tracking ? ki : (kp > ki ? 0 : ki - kp);
     long long threshold = 1LL << (14 + ki);
+    long long e = floor_shift(err_of[m], 4);
+    /* symbol m is judged in slot m + 2, so against the GATE_THR written by then */
+    long long gate_thr = ours.plan[plan_index(m + 2)].gate & 0xFFFFu;
     long long u;
 
     if (eq_seen[m] != 3) ours.missing++;
-    loop_due_at[m + 3] = 0;
-    if (m - ours.mc < 256 || ours.role != 1 || set->freeze) continue;
+    due_of[m] = 0;
 
-    u = (long long)d_of[m - 1] * q_of[m] - (long long)d_of[m] * q_of[m - 1];
-    ours.u_sum[current] += (double)u;
-    ours.u_count[current]++;
-    ours.integ = clamp_signed(ours.integ + u, 22, &ours.integ_hits);
-    ours.pacc = clamp_signed(ours.pacc + u * (1LL << gain) + ours.integ, 32, &ours.pacc_hits);
-    if (ours.pacc >= threshold) {
-      ours.pacc -= threshold;
-      loop_due_at[m + 3] = 1;
-    } else if (ours.pacc <= -threshold) {
-      ours.pacc += threshold;
-      loop_due_at[m + 3] = 2;
+    /* the loop runs with the gain that symbol m - 1 left */
+    if (m - ours.mc >= 256 && ours.role == 1 && !set->freeze) {
+      u = (long long)d_of[m - 1] * q_of[m] - (long long)d_of[m] * q_of[m - 1];
+      ours.u_sum[current] += (double)u;
+      ours.u_count[current]++;
+      ours.integ = clamp_signed(ours.integ + u, 22, &ours.integ_hits);
+      ours.pacc = clamp_signed(ours.pacc + u * (1LL << gain) + ours.integ, 32, &ours.pacc_hits);
+      if (ours.pacc >= threshold) {
+        ours.pacc -= threshold;
+        due_of[m] = 1;
+      } else if (ours.pacc <= -threshold) {
+        ours.pacc += threshold;
+        due_of[m] = 2;
+      }
+    }
+    integ_of[m] = ours.integ;
+    pacc_of[m] = ours.pacc;
+
+    /* mse after m, and the count of symbols below GATE_THR from m_c */
+    if (e > 1023) e = 1023;
+    if (e < -1024) e = -1024;
+    ours.mse += floor_shift(e * e - ours.mse, 6);
+    if (ours.mse < 0) ours.mse = 0;
+    if (ours.mse > (1 << 20) - 1) ours.mse = (1 << 20) - 1;
+    if (ours.role == 1 && ours.track_from < 0) {
+      ours.below = ours.mse < gate_thr ? ours.below + 1 : 0;
+      if (ours.below == ACQUIRE_SYMBOLS) ours.track_from = m + 1;
     }
   }
 }
 
-/* Runs slot by slot from the current slot. Each setting is written in the first cycle of
-   its slot, so it holds for that slot's symbol on. From slot m_c + manual on,
-   the first slot followed by a slot with a loop step due gets a manual request,
-   which takes that next slot (the master has no loop, so it gets the request at
-   once). From slot m_c + stop on, a START goes in the first slot after which a
-   loop step is due within two slots, so the step falls due in QUIET. Without a
-   stop (stop < 0) the run ends after slot m_c + last + 3. Returns the last
-   CONVERGE or DATA pair. */
-static long long drive_plan(long long manual, long long stop, long long last, long long *manual_slot) {
+/* The slot of a step due from symbol m: the first that starts at least 18
+   cycles after the phase-1 strobe of pair m, the last cycle of slot m. -1
+   while that slot has not begun. */
+static long long rule_slot(long long m) {
+  long long strobe = slot_begin[m + 1] - 1;
+  long long s = m + 1;
+  if (slot_begin[m + 1] < 0) return -1;
+  while (s < MAX_SLOTS && slot_begin[s] >= 0 && slot_begin[s] < strobe + STEP_CYCLES) s++;
+  return s < MAX_SLOTS && slot_begin[s] >= 0 ? s : -1;
+}
+
+/* model state after its loop ran on symbol s - 2, at the start of slot s, against ours */
+static int state_matches(long long s) {
+  long long n = s - 2;
+  int tracking = ours.track_from >= 0 && n >= ours.track_from;
+  if (n < ours.mc) return 1;
+  return hek_model_timing_integ() == integ_of[n] && hek_model_timing_pacc() == pacc_of[n] &&
+         hek_model_timing_tracking() == tracking;
+}
+
+/* Runs slot by slot from the current slot. Each setting is written from the first cycle of
+   its slot, so it holds for that slot's symbol on and judges symbols from two
+   before. Every seventh slot from m_c + 300 on lasts 9 or 11 cycles. From slot
+   m_c + manual on, the first slot followed by a slot with a loop step due gets a
+   manual request, which takes that next slot (the master has no loop, so it gets
+   the request at once). From slot m_c + stop on, a START goes in the first slot
+   after which a loop step is due within two slots, so the step falls due in
+   QUIET. Without a stop (stop < 0) the run ends after slot m_c + last + 3.
+   Returns the last CONVERGE or DATA pair. */
+static long long drive_plan(long long manual, long long stop, long long last, long long *manual_slot,
+                            long long *state_wrong) {
   long long mc = ours.mc;
   long long s;
   int p = 1;
   *manual_slot = -1;
+  *state_wrong = -1;
   for (s = last_slot > mc ? last_slot : mc + 1;; s++) {
     run_to_slot(s);
     CHECK(last_slot == s, "plan: slot %lld reached at slot %lld", s, last_slot);
     ours_to(s - 1);
+    if (*state_wrong < 0 && !state_matches(s)) *state_wrong = s;
     if (stop < 0 && s == mc + last + 4) return mc + last;
+    if (s - mc >= 300 && (s - mc) % 7 == 3) next_pair_delta = s % 2 ? -1 : 1;
     if (p < ours.plans && s == mc + ours.plan[p].first) {
       write_reg(HEK_TIMING, ours.plan[p].timing);
       write_reg(HEK_CTRL, 0x00002100u | (unsigned)ours.role |
                               (ours.plan[p].freeze ? HEK_CTRL_TIMING_FREEZE_MASK : 0u));
+      write_reg(GATE_ADDR, ours.plan[p].gate);
       far_precursor = ours.plan[p].precursor;
       p++;
     }
-    if (manual >= 0 && *manual_slot < 0 && s >= mc + manual &&
-        (ours.role != 1 || loop_due_at[s + 1] != 0)) {
+    if (manual >= 0 && *manual_slot < 0 && s >= mc + manual && (ours.role != 1 || due_of[s - 2] != 0)) {
       write_reg(HEK_STEP, HEK_STEP_REQUEST_MASK);
       *manual_slot = s + 1;
     }
-    if (stop >= 0 && s >= mc + stop && (loop_due_at[s + 1] != 0 || loop_due_at[s + 2] != 0)) {
+    if (stop >= 0 && s >= mc + stop && (due_of[s - 2] != 0 || due_of[s - 1] != 0)) {
+      long long k;
       write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
-      run_to_slot(s + 4);
+      run_to_slot(s + 1);
       ours_to(s);
+      /* pair s is the last the loop runs on, at the start of slot s + 2 */
+      for (k = s + 1; k <= s + 2; k++) {
+        run_to_slot(k);
+        if (*state_wrong < 0 && !state_matches(k)) *state_wrong = k;
+      }
+      run_to_slot(s + 4);
       CHECK(slot_phase[s] == 5 || slot_phase[s] == 6, "plan: slot %lld before the START in phase %d", s,
             slot_phase[s]);
       CHECK(slot_phase[s + 1] == 1 && slot_phase[s + 3] == 1, "plan: slots after the START in phases %d, %d",
@@ -1485,28 +1559,42 @@ static long long drive_plan(long long manual, long long stop, long long last, lo
   }
 }
 
-/* The step stream in slots m_c + 3 to last + 3 against ours, the manual step
-   taking its slot. A step counts towards the setting of the symbol it is due from. */
-static void compare_steps(long long manual_slot, long long last) {
+/* The step stream in slots m_c + 1 to last + 3 against ours, each step in the
+   slot the rule gives, the earlier symbol's when two fall in one slot, and the
+   manual step taking its slot. A step counts towards the setting of the symbol
+   it is due from. Returns the number of loop steps not in slot m + 3. */
+static long long compare_steps(long long manual_slot, long long last) {
   long long mc = ours.mc;
   long long seen = 0;
   long long expected = 0;
   long long wrong = -1;
+  long long off_slot = 0;
   long long i = 0;
+  long long m;
   long long s;
-  while (i < step_count && i < STEP_KEEP && step_at[i] < mc + 3) i++;
-  for (s = mc + 3; s <= last + 3; s++) {
+  memset(loop_due_at + mc, 0, (size_t)(last + 4 - mc) * sizeof(loop_due_at[0]));
+  for (m = mc; m <= last; m++) {
+    int current = plan_index(m);
+    if (due_of[m] == 0) continue;
+    s = rule_slot(m);
+    CHECK(s > m && s <= last + 3, "role %d: no slot for the step due from symbol m_c + %lld", ours.role, m - mc);
+    if (s <= m || s > last + 3) continue;
+    if (s != m + 3) off_slot++;
+    if (loop_due_at[s] != 0) continue;
+    loop_due_at[s] = due_of[m];
+    if (due_of[m] == 2) {
+      ours.earlier[current]++;
+    } else {
+      ours.later[current]++;
+    }
+  }
+  while (i < step_count && i < STEP_KEEP && step_at[i] <= mc) i++;
+  for (s = mc + 1; s <= last + 3; s++) {
     int dir;
     if (s == manual_slot) {
       dir = 0;
     } else if (loop_due_at[s] != 0) {
-      int current = plan_index(s - 3);
       dir = loop_due_at[s] - 1;
-      if (dir) {
-        ours.earlier[current]++;
-      } else {
-        ours.later[current]++;
-      }
     } else {
       continue;
     }
@@ -1522,35 +1610,60 @@ static void compare_steps(long long manual_slot, long long last) {
   CHECK(seen == expected && wrong < 0,
         "role %d: %lld steps, expected %lld, first difference in slot m_c + %lld", ours.role, seen,
         expected, wrong);
+  return off_slot;
 }
 
 static double mean_u(int p) { return ours.u_count[p] > 0 ? ours.u_sum[p] / (double)ours.u_count[p] : 0.0; }
 
+/* slots of 9 and 11 cycles from m_c to last */
+static void slot_lengths(long long mc, long long last, long long *nine, long long *eleven) {
+  long long s;
+  *nine = 0;
+  *eleven = 0;
+  for (s = mc; s <= last; s++) {
+    long long length = slot_begin[s + 1] - slot_begin[s];
+    if (length == 9) (*nine)++;
+    if (length == 11) (*eleven)++;
+  }
+}
+
 static void test_timing_loop(int role) {
   /* A precursor of 3/32 at phase 1 is cancelled by the slave's fixed tap. Above
-     it the mean of u is negative and the loop steps earlier, below it later. */
+     it the mean of u is negative and the loop steps earlier, below it later.
+     GATE_THR is written at m_c + 4400, so symbols m_c + 4398 to m_c + 5421 are
+     the 1,024 below it, through the freeze, and the loop tracks from m_c + 5422. */
   static const struct loop_setting plan[] = {
-      {0, 0x0205u, 0, 0.09375}, /* KP above KI, no precursor left at the slicer */
-      {1100, 0x0D03u, 0, 0.3},  /* reset gains, precursor above 3/32 */
-      {2600, 0x0205u, 0, 0.3},  /* KP above KI again, integ and pacc saturate */
-      {5000, 0x0205u, 1, 0.3},  /* loop frozen */
-      {5200, 0x0602u, 0, -0.1}, /* KI above KP, precursor below 3/32 */
+      {0, 0x0205u, 0, 0.09375, GATE_NEVER},    /* KP above KI, no precursor left at the slicer */
+      {1100, 0x0D03u, 0, 0.3, GATE_NEVER},     /* reset gains, precursor above 3/32 */
+      {2600, 0x0205u, 0, 0.3, GATE_NEVER},     /* KP above KI again, integ and pacc saturate */
+      {4400, 0x0205u, 0, 0.3, GATE_ALWAYS},    /* the count begins */
+      {4900, 0x0205u, 1, 0.3, GATE_ALWAYS},    /* loop frozen, the count goes on */
+      {5100, 0x0602u, 0, -0.1, GATE_ALWAYS},   /* KI above KP, precursor below 3/32 */
+      {6000, 0x0205u, 0, -0.1, GATE_NEVER},    /* tracking at gain 0, whatever the mse */
+      {6400, 0x0D03u, 0, 0.09375, GATE_NEVER}, /* reset gains while tracking */
   };
-  static const struct loop_setting retrain[] = {{0, 0x0602u, 0, 0.0}};
+  static const struct loop_setting retrain[] = {{0, 0x0602u, 0, 0.0, GATE_ALWAYS}};
   const int plans = (int)(sizeof(plan) / sizeof(plan[0]));
   const struct eq_setup setup = {
       .role = role, .main_tap = 2, .open_check = 1, .agc = 0x012C4010u, .timing = plan[0].timing};
   long long mc;
   long long last;
   long long manual_slot;
+  long long state_wrong;
+  long long off_slot;
   long long due_in_quiet = 0;
   long long earlier = 0;
   long long later = 0;
+  long long nine;
+  long long eleven;
   long long s;
   int held_ok;
   int p;
 
   equalizer_setup(&setup);
+  /* LOSS_THR at its top, so DATA lasts */
+  write_reg(HEK_MSE_THR, 0xFFFF1000u);
+  write_reg(GATE_ADDR, plan[0].gate);
   write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
   if (role == 1) stand_in_probe();
   run_until_phase(4, 4000000);
@@ -1576,33 +1689,44 @@ static void test_timing_loop(int role) {
     CHECK(taps_at_start(2, role), "master: equalizer moved on err[m_c + 1024]");
   }
 
-  last = drive_plan(2700, role == 1 ? 6500 : -1, 6500, &manual_slot);
-  compare_steps(manual_slot, last);
+  last = drive_plan(2700, role == 1 ? 6500 : -1, 6500, &manual_slot, &state_wrong);
+  off_slot = compare_steps(manual_slot, last);
+  slot_lengths(mc, last, &nine, &eleven);
   for (p = 0; p < plans; p++) {
     earlier += ours.earlier[p];
     later += ours.later[p];
   }
-  printf("timing loop, role %d: %lld steps (%lld earlier, %lld later), saturated integ %lld pacc %lld\n",
-         role, step_count, earlier, later, ours.integ_hits, ours.pacc_hits);
+  printf("timing loop, role %d: %lld steps (%lld earlier, %lld later), saturated integ %lld pacc %lld, tracking "
+         "from m_c + %lld, %lld 9-cycle and %lld 11-cycle slots\n",
+         role, step_count, earlier, later, ours.integ_hits, ours.pacc_hits,
+         ours.track_from >= 0 ? ours.track_from - mc : -1, nine, eleven);
+  CHECK(state_wrong < 0, "role %d: integ, pacc or the acquisition state differ from ours at slot m_c + %lld", role,
+        state_wrong - mc);
+  CHECK(nine > 100 && eleven > 100, "role %d: %lld 9-cycle and %lld 11-cycle slots", role, nine, eleven);
+  CHECK(off_slot == 0, "role %d: %lld loop steps due outside slot m + 3 with slots of 9 to 11 cycles", role,
+        off_slot);
   if (role != 1) {
-    CHECK(manual_slot == mc + 2701 && step_count == 1, "master: %lld steps, manual request in slot m_c + %lld",
-          step_count, manual_slot - mc);
+    CHECK(manual_slot == mc + 2701 && step_count == 1 && ours.track_from < 0 && !hek_model_timing_tracking(),
+          "master: %lld steps, manual request in slot m_c + %lld, tracking %d", step_count, manual_slot - mc,
+          hek_model_timing_tracking());
     return;
   }
   for (p = 0; p < plans; p++) {
     printf("timing loop, setting %d from m_c + %lld: mean u %.1f over %lld symbols, %lld earlier, %lld later\n",
            p, plan[p].first, mean_u(p), ours.u_count[p], ours.earlier[p], ours.later[p]);
   }
+  CHECK(ours.track_from == mc + 5422, "slave: the loop tracks from m_c + %lld, not m_c + 5422",
+        ours.track_from - mc);
   CHECK(earlier > 0 && later > 0, "slave: loop steps %lld earlier, %lld later", earlier, later);
   CHECK(ours.integ_hits > 0 && ours.pacc_hits > 0, "slave: saturation not reached (integ %lld, pacc %lld)",
         ours.integ_hits, ours.pacc_hits);
   CHECK(manual_slot > mc + 2700 && loop_due_at[manual_slot] != 0,
         "slave: no loop step due in the manual step's slot m_c + %lld", manual_slot - mc);
-  CHECK(ours.u_count[3] == 0, "slave: the frozen loop ran on %lld symbols", ours.u_count[3]);
+  CHECK(ours.u_count[4] == 0, "slave: the frozen loop ran on %lld symbols", ours.u_count[4]);
 
   /* the precursor biases the detector, and the first setting leaves none */
-  CHECK(mean_u(1) < -200.0 && mean_u(2) < -200.0 && mean_u(4) > 200.0,
-        "slave: mean u %.1f, %.1f and %.1f with precursors 0.25, 0.25 and 0", mean_u(1), mean_u(2), mean_u(4));
+  CHECK(mean_u(1) < -200.0 && mean_u(2) < -200.0 && mean_u(5) > 200.0,
+        "slave: mean u %.1f, %.1f and %.1f with precursors 0.3, 0.3 and -0.1", mean_u(1), mean_u(2), mean_u(5));
   CHECK(fabs(mean_u(0)) < 0.25 * fabs(mean_u(1)), "slave: mean u %.1f with the precursor cancelled",
         mean_u(0));
   CHECK(ours.earlier[2] > 10 * ours.later[2], "slave: %lld earlier and %lld later steps with precursor 0.3",
@@ -1614,25 +1738,41 @@ static void test_timing_loop(int role) {
   }
   CHECK(due_in_quiet > 0, "slave: no loop step due after the START");
 
-  /* a retrain clears integ and pacc at the next first CONVERGE slot */
+  /* a retrain clears integ, pacc and the acquisition at the next first CONVERGE slot */
   far_on = 0;
   stand_in_probe();
   run_until_phase(4, 4000000);
   far_on = 3;
   far_precursor = retrain[0].precursor;
+  write_reg(HEK_TIMING, retrain[0].timing);
+  write_reg(GATE_ADDR, retrain[0].gate);
   run_until_phase(5, 400000);
   CHECK(hek_model_phase() == 5 && phase_start[5] > last, "slave: no CONVERGE after retrain");
   mc = phase_start[5];
   ours_start(role, mc, retrain, 1);
-  last = drive_plan(-1, -1, 800, &manual_slot);
+  last = drive_plan(-1, -1, 1400, &manual_slot, &state_wrong);
   compare_steps(-1, last);
-  printf("timing loop after retrain: mean u %.1f over %lld symbols, %lld earlier, %lld later\n", mean_u(0),
-         ours.u_count[0], ours.earlier[0], ours.later[0]);
+  printf("timing loop after retrain: mean u %.1f over %lld symbols, %lld earlier, %lld later, tracking from "
+         "m_c + %lld\n",
+         mean_u(0), ours.u_count[0], ours.earlier[0], ours.later[0], ours.track_from - mc);
+  CHECK(state_wrong < 0, "slave after retrain: integ, pacc or the acquisition state differ at slot m_c + %lld",
+        state_wrong - mc);
+  CHECK(ours.track_from > mc + 1023, "slave after retrain: tracking from m_c + %lld", ours.track_from - mc);
   CHECK(ours.later[0] > 0 && ours.later[0] > 10 * ours.earlier[0],
         "slave: %lld earlier and %lld later steps after retrain with precursor 0", ours.earlier[0], ours.later[0]);
 }
 
-/* The detector and loop on symbols given by hand, through the model's own timing code */
+/* One symbol through the model's timing code by hand: pair n closes at cycle
+   10 * n, symbol n - 1 is judged against a GATE_THR of 439 with the mse given
+   for it, and the loop runs on symbol n, as at the start of slot n + 2. */
+static void hand_symbol(struct hek_model *tm, long long n, int q, int d, int mse_before) {
+  tm->cycle = 10 * n;
+  hek_m_timing_pair(tm, n, q, d);
+  hek_m_timing_judge(tm, n - 1, mse_before, 439);
+  hek_m_timing_symbol(tm, n);
+}
+
+/* the detector and loop on symbols given by hand, while the loop acquires */
 static void test_timing_detector(void) {
   static struct hek_model tm;
   static const struct {
@@ -1640,30 +1780,30 @@ static void test_timing_detector(void) {
     int d;
     long long integ;
     long long pacc;
-    int step; /* 0 none, 1 later, 2 earlier, due at m + 3 */
+    int step; /* 0 none, 1 later, 2 earlier, in slot m + 3 */
   } run[] = {
       /* m - m_c = 254 and 255 run nothing, though u(255) = 9000 - 7000 */
       {9000, 1, 0, 0, 0},
       {-7000, -1, 0, 0, 0},
-      /* u = -5000 + 7000, pacc = 2000 * 4 + 2000 */
-      {5000, 1, 2000, 10000, 0},
+      /* u = -5000 + 7000, pacc = 2000 * 2^4 + 2000 */
+      {5000, 1, 2000, 34000, 0},
       /* u = 3000 - 0 */
-      {3000, 0, 5000, 27000, 0},
+      {3000, 0, 5000, 87000, 0},
       /* both decisions 0, so u = 0 and pacc grows by integ alone */
-      {-200, 0, 5000, 32000, 0},
+      {-200, 0, 5000, 92000, 0},
       /* u = 0 - (-1) * (-200) = -200 */
-      {-9000, -1, 4800, 36000, 0},
-      /* u = 60000 - 9000 = 51000, pacc 295800 passes 2^18 */
-      {-60000, -1, 55800, 33656, 1},
+      {-9000, -1, 4800, 93600, 0},
+      /* u = 60000 - 9000 = 51000, pacc 965400 passes 2^18 three times, one step */
+      {-60000, -1, 55800, 703256, 1},
       /* u = -500000 - 60000 = -440000, one step however far pacc goes */
-      {500000, 1, -384200, -1848400, 2},
+      {500000, 1, -384200, -6458800, 2},
       /* four symbols of u = -495903 and -520190: integ stops at -2^21 */
-      {4097, 1, -880103, -4449971, 2},
-      {-524287, -1, -1400293, -7668880, 2},
-      {-4097, -1, -1920483, -11407979, 2},
-      {524287, 1, -2097152, -15323747, 2},
+      {4097, 1, -880103, -15011207, 2},
+      {-524287, -1, -1400293, -24472396, 2},
+      {-4097, -1, -1920483, -34453775, 2},
+      {524287, 1, -2097152, -44611823, 2},
       /* u = 0, integ stays at its bottom */
-      {0, 0, -2097152, -17158755, 2},
+      {0, 0, -2097152, -46446831, 2},
   };
   const long long mc = 1000;
   long long m;
@@ -1675,20 +1815,22 @@ static void test_timing_detector(void) {
   hek_m_init(&tm);
   tm.role = 1;
   tm.eq_first = mc;
-  /* KI_SHIFT 4, KP_SHIFT 2: u counts four times in pacc, a step per 2^18 */
+  /* KI_SHIFT 4, KP_SHIFT 2: u counts 2^4 times in pacc while the loop acquires, a step per 2^18 */
   tm.timing = 0x0402u;
   hek_m_timing_start(&tm);
-  for (m = mc; m < mc + 254; m++) hek_m_timing_symbol(&tm, m, 0, 0);
+  for (m = mc; m < mc + 254; m++) hand_symbol(&tm, m, 0, 0, 500);
   for (i = 0; i < (int)(sizeof(run) / sizeof(run[0])); i++) {
-    int due_before;
+    int early;
     int due;
     m = mc + 254 + i;
-    hek_m_timing_symbol(&tm, m, run[i].q, run[i].d);
-    due_before = hek_m_timing_take(&tm, m + 2, &dir);
+    hand_symbol(&tm, m, run[i].q, run[i].d, 500);
+    hek_m_timing_slot(&tm, m + 2, 10 * (m + 1) + 1);
+    early = hek_m_timing_take(&tm, m + 2, &dir);
+    hek_m_timing_slot(&tm, m + 3, 10 * (m + 2) + 1);
     due = hek_m_timing_take(&tm, m + 3, &dir) ? 1 + dir : 0;
-    if (tm.timing_integ != run[i].integ || tm.timing_pacc != run[i].pacc || due != run[i].step || due_before) {
+    if (tm.timing_integ != run[i].integ || tm.timing_pacc != run[i].pacc || due != run[i].step || early) {
       printf("FAIL detail: m_c + %lld: integ %lld pacc %lld step %d (early %d), expected %lld %lld %d\n", m - mc,
-             (long long)tm.timing_integ, (long long)tm.timing_pacc, due, due_before, run[i].integ, run[i].pacc,
+             (long long)tm.timing_integ, (long long)tm.timing_pacc, due, early, run[i].integ, run[i].pacc,
              run[i].step);
       bad++;
     }
@@ -1701,39 +1843,335 @@ static void test_timing_detector(void) {
   tm.eq_first = 3000;
   bad = 0;
   for (m = 3000; m < 3600; m++) {
-    hek_m_timing_symbol(&tm, m, (int)((m * 37) % 8193) - 4096, 0);
-    if (hek_m_timing_take(&tm, m + 3, &dir)) bad++;
+    hand_symbol(&tm, m, (int)((m * 37) % 8193) - 4096, 0, 500);
+    hek_m_timing_slot(&tm, m + 2, 10 * (m + 1) + 1);
+    if (hek_m_timing_take(&tm, m + 2, &dir)) bad++;
   }
   CHECK(bad == 0 && tm.timing_integ == 0 && tm.timing_pacc == 0,
         "timing loop, decisions 0: %d steps, integ %lld pacc %lld", bad, (long long)tm.timing_integ,
         (long long)tm.timing_pacc);
 
-  /* KP_SHIFT 5 above KI_SHIFT 2 acts as 2: u = 20000 - 9000 counts once, not 2^-3 times */
+  /* TIMING_FREEZE holds integ and pacc, and the frozen symbol is still the next one's q[m - 1] */
   hek_m_timing_start(&tm);
   tm.eq_first = 4000;
   tm.timing = 0x0205u;
-  for (m = 4000; m < 4257; m++) hek_m_timing_symbol(&tm, m, m == 4256 ? 9000 : 0, m == 4256);
-  hek_m_timing_symbol(&tm, 4257, 20000, 1);
-  CHECK(tm.timing_integ == 11000 && tm.timing_pacc == 22000, "timing loop, KP above KI: integ %lld pacc %lld",
+  for (m = 4000; m < 4257; m++) hand_symbol(&tm, m, m == 4256 ? 9000 : 0, m == 4256, 500);
+  /* u = 20000 - 9000 at KI_SHIFT 2 */
+  hand_symbol(&tm, 4257, 20000, 1, 500);
+  CHECK(tm.timing_integ == 11000 && tm.timing_pacc == 55000, "timing loop, before the freeze: integ %lld pacc %lld",
         (long long)tm.timing_integ, (long long)tm.timing_pacc);
-
-  /* TIMING_FREEZE holds integ and pacc, and the frozen symbol is still the next one's q[m - 1] */
   tm.ctrl = HEK_CTRL_TIMING_FREEZE_MASK;
-  hek_m_timing_symbol(&tm, 4258, -30000, -1);
-  CHECK(tm.timing_integ == 11000 && tm.timing_pacc == 22000, "timing loop, frozen: integ %lld pacc %lld",
+  hand_symbol(&tm, 4258, -30000, -1, 500);
+  CHECK(tm.timing_integ == 11000 && tm.timing_pacc == 55000, "timing loop, frozen: integ %lld pacc %lld",
         (long long)tm.timing_integ, (long long)tm.timing_pacc);
   tm.ctrl = 0;
-  /* u = (-1) * 10000 - 1 * (-30000) = 20000, pacc 22000 + 20000 + 31000 passes 2^16 */
-  hek_m_timing_symbol(&tm, 4259, 10000, 1);
-  CHECK(tm.timing_integ == 31000 && tm.timing_pacc == 73000 - 65536 && hek_m_timing_take(&tm, 4262, &dir) && dir == 0,
+  /* u = (-1) * 10000 - 1 * (-30000) = 20000, pacc 55000 + 80000 + 31000 passes 2^16 twice, one step */
+  hand_symbol(&tm, 4259, 10000, 1, 500);
+  hek_m_timing_slot(&tm, 4262, 10 * 4261 + 1);
+  CHECK(tm.timing_integ == 31000 && tm.timing_pacc == 166000 - 65536 && hek_m_timing_take(&tm, 4262, &dir) &&
+            dir == 0,
         "timing loop, after the freeze: integ %lld pacc %lld", (long long)tm.timing_integ,
         (long long)tm.timing_pacc);
 
   /* a master runs no loop */
   tm.role = 0;
-  hek_m_timing_symbol(&tm, 4260, 300000, 1);
-  CHECK(tm.timing_integ == 31000 && tm.timing_pacc == 7464 && !hek_m_timing_take(&tm, 4263, &dir),
+  hand_symbol(&tm, 4260, 300000, 1, 500);
+  hek_m_timing_slot(&tm, 4263, 10 * 4262 + 1);
+  CHECK(tm.timing_integ == 31000 && tm.timing_pacc == 100464 && !hek_m_timing_take(&tm, 4263, &dir),
         "timing loop, master: integ %lld pacc %lld", (long long)tm.timing_integ, (long long)tm.timing_pacc);
+}
+
+/* The acquisition by hand. KI_SHIFT 4 and KP_SHIFT 2, so pacc takes u * 16
+   while the loop acquires and u * 4 once it tracks. Each probe p has d = 1 at
+   p - 1 and p + 1 and q = 100 at p, so u is 100 at p and -100 at p + 1, and
+   integ is 100 after p and 0 again after p + 1. */
+static void test_timing_acquisition(void) {
+  static struct hek_model tm;
+  static const struct {
+    long long p; /* from m_c */
+    unsigned timing;
+    long long pacc_p;
+    long long pacc_next;
+    int tracking; /* after p + 1 */
+  } probe[] = {
+      /* acquiring from m_c: 100 * 16 + 100, then -100 * 16 */
+      {280, 0x0402u, 1700, 100, 0},
+      /* 1,023 symbols below GATE_THR (300 to 1322), still acquiring; 1323 is at GATE_THR */
+      {1323, 0x0402u, 1800, 200, 0},
+      /* frozen from 1500 to 1599: nothing moves, and the count goes on */
+      {1550, 0x0402u, 200, 200, 0},
+      /* 2347 is the 1,024th symbol below GATE_THR from 1324, so p + 1 already tracks: -100 * 4 */
+      {2347, 0x0402u, 1900, 1500, 1},
+      /* tracking: 100 * 4 + 100 */
+      {2350, 0x0402u, 2000, 1600, 1},
+      /* KP_SHIFT 5 above KI_SHIFT 4 counts as 4: u * 1 */
+      {2410, 0x0405u, 1800, 1700, 1},
+      /* an mse above GATE_THR from 2420 leaves the loop tracking */
+      {2450, 0x0402u, 2200, 1800, 1},
+  };
+  const int probes = (int)(sizeof(probe) / sizeof(probe[0]));
+  const long long mc = 1000;
+  long long k;
+  int next = 0;
+  int bad = 0;
+  int mse_before = 0;
+
+  memset(&tm, 0, sizeof(tm));
+  hek_m_init(&tm);
+  tm.role = 1;
+  tm.eq_first = mc;
+  tm.timing = 0x0402u;
+  hek_m_timing_start(&tm);
+  for (k = 0; k < 2500; k++) {
+    long long p = next < probes ? probe[next].p : -10;
+    int q = k == p ? 100 : 0;
+    int d = k == p - 1 || k == p + 1;
+    int mse = k < 300 ? 500 : (k == 1323 ? 439 : (k >= 2420 ? 5000 : 438));
+    tm.timing = next < probes ? probe[next].timing : 0x0402u;
+    tm.ctrl = k >= 1500 && k < 1600 ? HEK_CTRL_TIMING_FREEZE_MASK : 0u;
+    hand_symbol(&tm, mc + k, q, d, mse_before);
+    mse_before = mse;
+    if (k == p && tm.timing_pacc != probe[next].pacc_p) bad++;
+    if (k == p && tm.timing_integ != (tm.ctrl ? 0 : 100)) bad++;
+    if (k == p + 1) {
+      if (tm.timing_pacc != probe[next].pacc_next || tm.timing_integ != 0 ||
+          tm.timing_tracking != probe[next].tracking) {
+        bad++;
+      }
+      if (bad) {
+        printf("FAIL detail: probe at m_c + %lld: pacc %lld integ %lld tracking %d, expected pacc %lld then %lld\n",
+               p, (long long)tm.timing_pacc, (long long)tm.timing_integ, tm.timing_tracking, probe[next].pacc_p,
+               probe[next].pacc_next);
+        break;
+      }
+      next++;
+    }
+    if (k == 2346 && tm.timing_tracking) bad++;
+  }
+  CHECK(bad == 0 && next == probes, "acquisition: %d probes of %d by hand, %d wrong", next, probes, bad);
+
+  /* the next attempt acquires again */
+  tm.eq_first = 10000;
+  hek_m_timing_start(&tm);
+  tm.timing = 0x0402u;
+  tm.ctrl = 0;
+  for (k = 0; k <= 282; k++) hand_symbol(&tm, 10000 + k, k == 280 ? 100 : 0, k == 279 || k == 281, 100);
+  CHECK(!tm.timing_tracking && tm.timing_pacc == 100 && tm.timing_integ == 0,
+        "acquisition after a new m_c: tracking %d pacc %lld integ %lld", tm.timing_tracking,
+        (long long)tm.timing_pacc, (long long)tm.timing_integ);
+}
+
+/* A step due from symbol n at a chosen phase-1 strobe cycle, on a model of our
+   own with KI_SHIFT 0: u = 20000 later or -20000 earlier, so pacc passes 2^14. */
+static void hand_step(struct hek_model *tm, long long n, long long strobe, int earlier) {
+  tm->cycle = strobe - 10;
+  hek_m_timing_pair(tm, n - 1, 0, 1);
+  tm->cycle = strobe;
+  hek_m_timing_pair(tm, n, earlier ? -20000 : 20000, 0);
+  hek_m_timing_start(tm);
+  hek_m_timing_symbol(tm, n);
+}
+
+/* the step rule by hand, pair n's phase-1 strobe at cycle 5000 and slot starts placed after it */
+static void test_timing_step_rule(void) {
+  static struct hek_model tm;
+  static const struct {
+    const char *name;
+    long long start[4]; /* slots n + 1 to n + 4, from the strobe */
+    int slot;           /* of the step, from n */
+  } cases[] = {
+      {"slots of 10 cycles", {1, 11, 21, 31}, 3},
+      {"slots of 9 cycles", {1, 10, 19, 28}, 3},
+      {"slots of 11 cycles", {1, 12, 23, 34}, 3},
+      {"slot n + 2 at 17 cycles", {1, 17, 27, 37}, 3},
+      {"slot n + 2 at 18 cycles", {1, 18, 28, 38}, 2},
+      {"slot n + 3 at 16 cycles after a slot of 5", {1, 6, 16, 26}, 4},
+      {"strobes stopped in slot n + 1", {1, 400, 410, 420}, 2},
+  };
+  const long long n = 1000;
+  const long long strobe = 5000;
+  size_t c;
+  int dir;
+  int first;
+  int second;
+
+  memset(&tm, 0, sizeof(tm));
+  hek_m_init(&tm);
+  tm.role = 1;
+  tm.eq_first = 0;
+  tm.timing = 0x0000u;
+  for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    int got = -1;
+    int k;
+    hand_step(&tm, n, strobe, 0);
+    for (k = 0; k < 4; k++) {
+      hek_m_timing_slot(&tm, n + 1 + k, strobe + cases[c].start[k]);
+      if (hek_m_timing_take(&tm, n + 1 + k, &dir)) got = got < 0 ? 1 + k : 99;
+    }
+    CHECK(got == cases[c].slot && dir == 0, "step rule, %s: step in slot n + %d, expected n + %d", cases[c].name,
+          got, cases[c].slot);
+  }
+
+  /* Symbols n and n + 1 around a slot of 5 cycles: n's step goes out in slot
+     n + 4, with the loop on n + 1 run at the start of slot n + 3. */
+  hand_step(&tm, n, strobe, 0);
+  tm.cycle = strobe + 5;
+  /* d[n] = 0, d[n + 1] = 1: u = -20000, integ 0 and pacc 23616 - 20000 */
+  hek_m_timing_pair(&tm, n + 1, 0, 1);
+  hek_m_timing_slot(&tm, n + 2, strobe + 6);
+  hek_m_timing_symbol(&tm, n + 1);
+  hek_m_timing_slot(&tm, n + 3, strobe + 16);
+  first = hek_m_timing_take(&tm, n + 3, &dir);
+  hek_m_timing_slot(&tm, n + 4, strobe + 26);
+  second = hek_m_timing_take(&tm, n + 4, &dir);
+  CHECK(!first && second && dir == 0 && tm.timing_pacc == 3616 && tm.timing_waiting == 0,
+        "step rule, slot of 5 cycles: step in n + 3 %d, in n + 4 %d, pacc %lld, %d waiting", first, second,
+        (long long)tm.timing_pacc, tm.timing_waiting);
+
+  /* Both symbols step, so both come due in slot n + 4: the earlier symbol's
+     step goes out there and the other is lost. */
+
+  hek_m_timing_start(&tm);
+  tm.cycle = strobe - 10;
+  hek_m_timing_pair(&tm, n - 1, 0, 1);
+  tm.cycle = strobe;
+  hek_m_timing_pair(&tm, n, 20000, 1);
+  tm.cycle = strobe + 5;
+  /* u(n) = 20000 later; u(n + 1) = 1 * (-60000) - (-1) * 20000 = -40000, pacc -36384, earlier */
+  hek_m_timing_pair(&tm, n + 1, -60000, -1);
+  hek_m_timing_symbol(&tm, n);
+  hek_m_timing_slot(&tm, n + 2, strobe + 6);
+  hek_m_timing_symbol(&tm, n + 1);
+  hek_m_timing_slot(&tm, n + 3, strobe + 16);
+  first = hek_m_timing_take(&tm, n + 3, &dir);
+  hek_m_timing_slot(&tm, n + 4, strobe + 26);
+  second = hek_m_timing_take(&tm, n + 4, &dir);
+  CHECK(!first && second && dir == 0 && tm.timing_pacc == -20000 && tm.timing_waiting == 0,
+        "step rule, two steps due in slot n + 4: n + 3 %d, n + 4 %d in direction %d, pacc %lld, %d waiting", first,
+        second, dir, (long long)tm.timing_pacc, tm.timing_waiting);
+  hek_m_timing_slot(&tm, n + 5, strobe + 36);
+  CHECK(!hek_m_timing_take(&tm, n + 5, &dir), "step rule: the lost step went out in slot n + 5");
+}
+
+/* A slave in CONVERGE whose loop steps earlier from every symbol: KI_SHIFT and
+   KP_SHIFT 0 and a precursor of 0.3, which the fixed tap leaves, drive integ to
+   its bottom within a few hundred symbols. DATA_THR 0 keeps CONVERGE going.
+   Returns m_c. */
+static long long slave_stepping(void) {
+  const struct eq_setup setup = {.role = 1, .main_tap = 2, .open_check = 1, .agc = 0x012C4010u};
+  equalizer_setup(&setup);
+  write_reg(HEK_TIMING, 0x0000u);
+  write_reg(HEK_MSE_THR, 0x40000000u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  stand_in_probe();
+  run_until_phase(4, 4000000);
+  far_on = 3;
+  far_amplitude = 100.0;
+  far_precursor = 0.3;
+  run_until_phase(5, 400000);
+  CHECK(hek_model_phase() == 5, "stepping slave: no CONVERGE");
+  return phase_start[5];
+}
+
+/* direction of the step in a slot, -1 for none */
+static int step_in(long long slot) {
+  long long i;
+  int dir = -1;
+  for (i = 0; i < step_count && i < STEP_KEEP; i++) {
+    if (step_at[i] == slot) dir = dir < 0 ? step_dir[i] : 9;
+  }
+  return dir;
+}
+
+/* Loop steps around slot m of a slave that steps from every symbol, by hand
+   from the rule. Slot m starts at cycle S, after the phase-1 strobe of pair
+   m - 1 at S - 1, and the strobes come at slot cycles 4 and 9. */
+#define NO_STEP 9
+static void test_timing_slots(int variant) {
+  static const struct {
+    const char *name;
+    long long length[2]; /* of slots m and m + 1, 0 for any */
+    int phase[2];        /* of slots m + 1 and m + 2 */
+    int from[6];         /* symbol of the step in slots m - 1 to m + 4, from m */
+  } cases[] = {
+      /* The extra strobe and the next close pair m at S + 4. The pair of m - 2
+         (S - 11) waits for the slot at S + 15, m - 1 (S - 1) and m (S + 4) for
+         the one at S + 25, where m - 1 goes out and m is lost. */
+      {"extra strobe at slot cycle 2", {5, 10}, {8, 8}, {-4, -3, NO_STEP, -2, -1, NO_STEP}},
+      /* The extra strobe closes pair m at S + 6. Slot m + 1 starts at S + 7,
+         exactly 18 cycles after the strobe of m - 2, and m - 1 and m wait for
+         the slot at S + 25. */
+      {"extra strobe at slot cycle 6", {7, 8}, {8, 8}, {-4, -3, -2, NO_STEP, -1, NO_STEP}},
+      /* QUIET from m + 1, and the steps due from m - 2 to m go out in it */
+      {"START in slot cycle 0 of slot m", {10, 10}, {1, 1}, {-4, -3, -2, -1, 0, NO_STEP}},
+      /* Pair m - 1 is the last. Slot m issues the step of m - 3 while the
+         strobes are off, and those of m - 2 and m - 1 both wait for slot m + 1,
+         the first after the strobes resume, where m - 2 goes out. */
+      {"strobes stop at the start of slot m", {0, 10}, {8, 8}, {-4, -3, -2, NO_STEP, NO_STEP, NO_STEP}},
+  };
+  long long mc = slave_stepping();
+  long long m;
+  long long s;
+  int bad = 0;
+  int stepped = 0;
+  int dir;
+  int k;
+
+  run_to_slot(mc + 1500);
+  m = last_slot + 1;
+  dir = step_in(m - 2);
+  for (s = m - 10; s < m - 1; s++) {
+    if (step_in(s) == dir && dir >= 0) stepped++;
+  }
+  CHECK(stepped == 9, "%s: %d of the 9 slots before m - 1 with a loop step, the case is not met", cases[variant].name,
+        stepped);
+
+  run_to_slot(m);
+  switch (variant) {
+    case 0:
+      extra_strobe = cycle + 2;
+      break;
+    case 1:
+      extra_strobe = cycle + 6;
+      break;
+    case 2:
+      write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+      break;
+    default:
+      strobes_on = 0;
+      run(40);
+      CHECK(hek_model_phase() == 8, "%s: phase %d without strobes", cases[variant].name, hek_model_phase());
+      strobes_on = 1;
+      next_strobe = cycle + 3;
+      break;
+  }
+  run_to_slot(m + 6);
+
+  for (k = 0; k < 2; k++) {
+    long long length = slot_begin[m + k + 1] - slot_begin[m + k];
+    CHECK(cases[variant].length[k] == 0 || length == cases[variant].length[k],
+          "%s: slot m + %d lasted %lld cycles, not %lld", cases[variant].name, k, length, cases[variant].length[k]);
+    CHECK(slot_phase[m + k + 1] == cases[variant].phase[k], "%s: slot m + %d in phase %d, not %d",
+          cases[variant].name, k + 1, slot_phase[m + k + 1], cases[variant].phase[k]);
+  }
+  for (k = 0; k < 6; k++) {
+    int want = cases[variant].from[k] == NO_STEP ? -1 : dir;
+    if (step_in(m - 1 + k) != want) {
+      printf("FAIL detail: %s: slot m %+d has step %d, expected %d\n", cases[variant].name, k - 1,
+             step_in(m - 1 + k), want);
+      bad++;
+    }
+  }
+  printf("loop steps, %s: slots m - 1 to m + 4 hold the steps of symbols", cases[variant].name);
+  for (k = 0; k < 6; k++) {
+    if (cases[variant].from[k] == NO_STEP) {
+      printf(" -");
+    } else {
+      printf(" m%+d", cases[variant].from[k]);
+    }
+  }
+  printf(", direction %d\n", dir);
+  CHECK(bad == 0, "%s: %d slots of m - 1 to m + 4 against the rule", cases[variant].name, bad);
 }
 
 /* a master on a clean line, up to its first HOLD slot, which is returned */
@@ -3426,8 +3864,14 @@ int main(void) {
   test_readback_entry();
   test_link();
   test_timing_detector();
+  test_timing_acquisition();
+  test_timing_step_rule();
   test_timing_loop(1);
   test_timing_loop(0);
+  test_timing_slots(0);
+  test_timing_slots(1);
+  test_timing_slots(2);
+  test_timing_slots(3);
   test_hold();
   test_slave_quiet();
   test_main_tap(3, 0);
