@@ -836,9 +836,10 @@ double hek_twin_dfe_tap(int i) {
 
 /* Slave-mode timing loop of the twin. The wrappers below stand in for the plain
    hooks once the loop is configured. By default the loop is the specified one,
-   the Mueller-Mueller detector on q with the exact second-order loop, and the
-   other detectors and forms are there for studies. The equalizer stays in
-   double precision, while u, integ and pacc are integers, as in the block. */
+   the Mueller-Mueller detector on q with the exact second-order loop and its
+   acquisition gain, and the other detectors and forms are there for studies.
+   The equalizer stays in double precision, while u, integ and pacc are
+   integers, as in the block. */
 enum {
   DETECTOR_Q,
   DETECTOR_Q_BEFORE_B1,
@@ -864,6 +865,7 @@ static struct {
   long long close_count;
   int open_prop;
   int kp_open;
+  int integ_open;
   unsigned pinned_closed;
   int closed;
   long long good_run;
@@ -894,8 +896,11 @@ static struct {
             .step_bits = 14,
             .exact = 1,
             .step_slots = 3,
+            .close_mse = -1.0,
+            .close_count = 1024,
             .open_prop = 1,
-            .kp_open = -1,
+            .kp_open = 0,
+            .integ_open = 1,
             .closed_at = -1};
 
 static int timing_active(const struct hek_model *m) {
@@ -974,6 +979,70 @@ static void detector_inputs(const struct hek_twin *t, const struct hek_model *m,
   value[DETECTOR_GARDNER] = 0.0;
 }
 
+/* The loop closes, that is tracks, from the symbol after the close_count-th in
+   a row whose mse is below close_mse, counted from m_c. The mse is the twin's
+   own, in the form of the specification on the twin's slicer error, and a
+   close_mse below 0 stands for GATE_THR, 0 for a loop closed from m_c. */
+static void timing_judge(const struct hek_model *m, const struct hek_twin *t, long long n) {
+  double limit = timing.close_mse;
+  double e = t->err_ring[ring(n)];
+  if (limit < 0.0) limit = (double)hek_field(m->data_gate, HEK_DATA_GATE_THR_MASK, HEK_DATA_GATE_THR_SHIFT);
+  if (e > 1023.0) e = 1023.0;
+  if (e < -1024.0) e = -1024.0;
+  if (n == t->eq_first) timing.mse = 1048575.0;
+  timing.mse += (e * e - timing.mse) / 64.0;
+  if (timing.close_mse == 0.0) {
+    timing.closed = 1;
+  } else if (!timing.closed && m->role == 1) {
+    timing.good_run = timing.mse < limit ? timing.good_run + 1 : 0;
+    if (timing.good_run >= timing.close_count) {
+      timing.closed = 1;
+      timing.closed_at = n + 1;
+    }
+  }
+}
+
+/* Loop filter on u of a symbol age symbols after m_c: 1 when a step later
+   falls due, -1 for one earlier, else 0. While the loop acquires (not closed),
+   the proportional shift is kp_open, and the integrator runs only with
+   integ_open. */
+static int timing_loop(long long age, long long u, int kp, int ki, long long threshold) {
+  if (timing.loop_on < 0) u = -u;
+  if (timing.exact) {
+    /* no truncation anywhere, and a KP_SHIFT above KI_SHIFT counts as equal to it */
+    int kp_now = !timing.closed && timing.kp_open >= 0 ? timing.kp_open : kp;
+    long long proportional = kp_now <= ki ? u * (1LL << (ki - kp_now)) : u;
+    if ((timing.closed || timing.integ_open) && age >= timing.integ_hold) {
+      timing.integ = saturate(timing.integ + u, timing.integ_bits);
+    }
+    if (timing.closed || timing.open_prop) {
+      timing.pacc = saturate(timing.pacc + proportional + timing.integ, timing.pacc_bits);
+    }
+  } else if (!timing.closed) {
+    if (timing.open_prop) {
+      timing.pacc = saturate(timing.pacc + shift_down(u, timing.kp_open >= 0 ? timing.kp_open : kp),
+                             timing.pacc_bits);
+    }
+  } else if (age < timing.integ_hold) {
+    timing.pacc = saturate(timing.pacc + shift_down(u, kp), timing.pacc_bits);
+  } else if (timing.integ_raw) {
+    timing.integ = saturate(timing.integ + u, timing.integ_bits);
+    timing.pacc = saturate(timing.pacc + shift_down(u, kp) + shift_down(timing.integ, ki), timing.pacc_bits);
+  } else {
+    timing.integ = saturate(timing.integ + shift_down(u, ki), timing.integ_bits);
+    timing.pacc = saturate(timing.pacc + shift_down(u, kp) + timing.integ, timing.pacc_bits);
+  }
+  if (timing.pacc >= threshold) {
+    timing.pacc -= threshold;
+    return 1;
+  }
+  if (timing.pacc <= -threshold) {
+    timing.pacc += threshold;
+    return -1;
+  }
+  return 0;
+}
+
 /* Mueller-Muller detector and second-order loop, one symbol */
 static void timing_pair_done(struct hek_model *m, void *user, long long n, int tag) {
   struct hek_twin *t = user;
@@ -984,6 +1053,7 @@ static void timing_pair_done(struct hek_model *m, void *user, long long n, int t
   if (timing.exact) threshold = 1LL << (timing.step_bits + (int)hek_field(m->timing, HEK_TIMING_KI_SHIFT_MASK, HEK_TIMING_KI_SHIFT_SHIFT));
   long long u;
   int d_now;
+  int step;
   int k;
   on_pair_done(m, user, n, tag);
   if (!hek_m_eq_phase(tag) || !t->eq_active || t->eq_last != n || n < t->eq_first) return;
@@ -1030,58 +1100,12 @@ static void timing_pair_done(struct hek_model *m, void *user, long long n, int t
   timing.stat_count++;
   timing.d_before = d_now;
 
-  /* spec MSE of the twin's slicer error, and the close condition */
-  {
-    double e = t->err_ring[ring(n)];
-    if (e > 1023.0) e = 1023.0;
-    if (e < -1024.0) e = -1024.0;
-    if (n == t->eq_first) timing.mse = 1048575.0;
-    timing.mse += (e * e - timing.mse) / 64.0;
-    if (timing.close_mse <= 0.0) {
-      timing.closed = 1;
-    } else if (!timing.closed) {
-      timing.good_run = timing.mse < timing.close_mse ? timing.good_run + 1 : 0;
-      if (timing.good_run >= timing.close_count) {
-        timing.closed = 1;
-        timing.closed_at = n;
-      }
-    }
+  if (timing_active(m) && n - t->eq_first >= timing.hold_symbols) {
+    u = llround(timing.last_u[timing.detector]) + timing.offset;
+    step = timing_loop(n - t->eq_first, u, kp, ki, threshold);
+    if (step != 0) timing_due(n, step);
   }
-
-  if (!timing_active(m) || n - t->eq_first < timing.hold_symbols) return;
-  u = llround(timing.last_u[timing.detector]) + timing.offset;
-  if (timing.loop_on < 0) u = -u;
-  if (timing.exact) {
-    /* no truncation anywhere, and a KP_SHIFT above KI_SHIFT counts as equal to it */
-    int kp_now = !timing.closed && timing.kp_open >= 0 ? timing.kp_open : kp;
-    long long proportional = kp_now <= ki ? u * (1LL << (ki - kp_now)) : u;
-    if (timing.closed && n - t->eq_first >= timing.integ_hold) {
-      timing.integ = saturate(timing.integ + u, timing.integ_bits);
-    }
-    if (timing.closed || timing.open_prop) {
-      timing.pacc = saturate(timing.pacc + proportional + timing.integ, timing.pacc_bits);
-    }
-  } else if (!timing.closed) {
-    if (timing.open_prop) {
-      timing.pacc = saturate(timing.pacc + shift_down(u, timing.kp_open >= 0 ? timing.kp_open : kp),
-                             timing.pacc_bits);
-    }
-  } else if (n - t->eq_first < timing.integ_hold) {
-    timing.pacc = saturate(timing.pacc + shift_down(u, kp), timing.pacc_bits);
-  } else if (timing.integ_raw) {
-    timing.integ = saturate(timing.integ + u, timing.integ_bits);
-    timing.pacc = saturate(timing.pacc + shift_down(u, kp) + shift_down(timing.integ, ki), timing.pacc_bits);
-  } else {
-    timing.integ = saturate(timing.integ + shift_down(u, ki), timing.integ_bits);
-    timing.pacc = saturate(timing.pacc + shift_down(u, kp) + timing.integ, timing.pacc_bits);
-  }
-  if (timing.pacc >= threshold) {
-    timing.pacc -= threshold;
-    timing_due(n, 1);
-  } else if (timing.pacc <= -threshold) {
-    timing.pacc += threshold;
-    timing_due(n, -1);
-  }
+  timing_judge(m, t, n);
 }
 
 static void timing_converge_start(struct hek_model *m, void *user) {
@@ -1143,6 +1167,8 @@ void hek_twin_timing_option(const char *key, double value) {
     timing.close_count = (long long)value;
   } else if (strcmp(key, "open_prop") == 0) {
     timing.open_prop = (int)value;
+  } else if (strcmp(key, "integ_open") == 0) {
+    timing.integ_open = (int)value;
   } else if (strcmp(key, "kp_open") == 0) {
     timing.kp_open = (int)value;
   } else if (strcmp(key, "pinned_closed") == 0) {

@@ -102,9 +102,12 @@ double hek_twin_dfe_tap(int i);
  * around FFE_MAIN. Drive the twin with hek_twin_cycle_step, which also returns
  * its pi_step and pi_dir. Without options the loop is the specified one
  * (Mueller-Mueller on q, integ of 22 bits, pacc of 32 bits, a step per
- * 2^(14 + KI_SHIFT)). In slave mode the FFE follows the specified rule whether
- * or not the loop runs: the taps ahead of FFE_MAIN take no update and
- * f[FFE_MAIN - 2] starts at -3/32. */
+ * 2^(14 + KI_SHIFT)). It acquires with u <<< KI_SHIFT in pacc and tracks with
+ * u <<< (KI_SHIFT - KP_SHIFT) from the symbol after the 1,024th in a row whose
+ * mse is below GATE_THR, the mse being the twin's own in the form of the
+ * specification, and the integrator runs in both states. In slave mode the FFE
+ * follows the specified rule whether or not the loop runs: the taps ahead of
+ * FFE_MAIN take no update and f[FFE_MAIN - 2] starts at -3/32. */
 #define HEK_TWIN_LOOP_FIRST 256
 void hek_twin_timing_config(int loop_on, int symmetric_pairs, long long hold_symbols);
 void hek_twin_cycle_step(int adc_strobe, int adc_data, int pcs_symbol, int *pi_step, int *pi_dir);
@@ -138,14 +141,15 @@ long long hek_twin_detector_means(double mean[4], int restart);
  * "gardner_in_shift" s uses floor(r >> s) inputs and drops the /16,
  * "gardner_sign" 1 takes 16 * r[n-1][1] * sgn(r[n-1][0] - r[n][0]) and
  * "gardner_variant" 1 the samples half a symbol later. "offset" is added to
- * every detector output. "close_mse" and "close_count" hold the integrator
- * (and, with "open_prop" 0, the proportional path) until the twin's MSE has
- * stayed below close_mse for close_count symbols, "kp_open" is the
- * proportional shift before that, and "pinned_closed" a mask of FFE taps held
- * from then on. */
+ * every detector output. The loop acquires until the twin's mse has stayed
+ * below "close_mse" for "close_count" symbols (-1 and 1,024 as specified, -1
+ * standing for GATE_THR; a close_mse of 0 tracks from m_c). While it acquires,
+ * "kp_open" is the proportional shift (0 as specified), "integ_open" 0 holds the
+ * integrator and "open_prop" 0 the proportional path, and "pinned_closed" is a
+ * mask of FFE taps held once it tracks. */
 long long hek_twin_detector_means_all(double *mean, int count, int restart);
 
-/* symbol at which the loop closed, -1 before */
+/* first symbol at the tracking gain, -1 before */
 long long hek_twin_timing_closed_at(void);
 
 #ifdef __cplusplus
