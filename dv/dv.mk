@@ -137,7 +137,7 @@ mutants:
 # Studies on the double-precision twin (gcc -O2, no testbench)
 #   make twin-tail JOBS=3      echo tail beyond the span, every cable, three seeds, PN seeds, offset, far end
 #   make twin-master JOBS=2    master-mode far-end phase sweep with the main-tap rule
-#   make twin-timing JOBS=2    slave timing loop, Mueller-Mueller against Gardner, c1000 at +-100 ppm
+#   make twin-timing JOBS=4    slave timing loop, Mueller-Mueller against Gardner, c1000 at +-100 ppm
 TWIN_DIR := $(BUILD)/twin
 TWIN_CFLAGS := -O2 -std=c11 -Wall -Wextra -Isw -Idv/c
 TWIN_LIB := dv/c/hek_channel.c $(wildcard dv/c/hek_model*.c) dv/c/hek_twin.c
@@ -300,49 +300,58 @@ twin-master: $(TWIN_DIR)/twin_study
 	  $(TWIN_DIR)/master.rows || status=1; exit $$status
 
 # The specified slave loop (Mueller-Mueller on the slicer input and decisions,
-# from m - m_c = 256, with the FFE taps ahead of FFE_MAIN fixed and f[FFE_MAIN - 2]
-# at -3/32) against the Gardner detector of the earlier design (equalizer input,
-# loop from m_c, every FFE tap adapting), on c1000 with channel seeds 1 and 3 at
-# +100 and -100 ppm. Both drive the specified second-order loop at the reset gains,
-# with steps in slot m + 3, and only the twin's steps reach the channel. LOSS_THR is
-# raised so that the model, which shares the slots but not the steps, cannot end
-# the run with a link loss of its own. Every run must exit cleanly and give a
-# result row in one of the study's forms, and a loop row with every full result.
-# Mueller-Mueller must reach DATA on the twin within 60,000 symbols of probe end
-# and then make no symbol error in TWIN_TIMING_SYMBOLS symbols. Gardner is the
-# rejected alternative, so its rows are shown but not held to that.
+# from m - m_c = 256, acquiring at gain KI_SHIFT until the twin's mse has been
+# below GATE_THR for 1,024 symbols, with the FFE taps ahead of FFE_MAIN fixed and
+# f[FFE_MAIN - 2] at -3/32) against the Gardner detector of the earlier design
+# (equalizer input, loop from m_c at the tracking gain, every FFE tap adapting),
+# on c1000. Both drive the specified second-order loop at the reset gains, with
+# steps in slot m + 3, and only the twin's steps reach the channel. Mueller-Mueller runs on channel seeds
+# 1 and 3 at far-end phase 0 at +100 and -100 ppm, and on seed 2 at phases 0.25
+# and 0.5 at -100 ppm, where the phase ran away without the acquisition gain.
+# LOSS_THR is raised so that the model, which shares the slots but not the steps,
+# cannot end the run with a link loss of its own, and its CONVERGE timeout stays
+# as it is. Every run must exit cleanly and give a result row in one of the
+# study's forms, and a loop row with every full result. Mueller-Mueller must reach
+# DATA on the twin within 60,000 symbols of probe end and then make no symbol
+# error in TWIN_TIMING_SYMBOLS symbols. Gardner is the rejected alternative, so
+# its rows are shown but not held to that.
 TWIN_TIMING_SYMBOLS ?= 200000
-TWIN_TIMING_SEEDS := 1 3
+# seed:far-end phase:ppm
+TWIN_TIMING_MM := 1:0:+100 1:0:-100 3:0:+100 3:0:-100 2:0.25:-100 2:0.5:-100
+TWIN_TIMING_GARDNER_RUNS := 1:0:+100 1:0:-100 3:0:+100 3:0:-100
 TWIN_TIMING_LOOP := --loop 1 --steps twin --follow twin --write MSE_THR=0xFFFF1000
-TWIN_TIMING_GARDNER := --timing detector=6 --timing pinned=0 --timing pre_value=0 --hold 0
+TWIN_TIMING_GARDNER := --timing detector=6 --timing pinned=0 --timing pre_value=0 --hold 0 --timing close_mse=0
 twin-timing: $(TWIN_DIR)/twin_study
-	@for seed in $(TWIN_TIMING_SEEDS); do for ppm in +100 -100; do \
-	  echo "mueller-muller $$seed $$ppm"; echo "gardner $$seed $$ppm $(TWIN_TIMING_GARDNER)"; done; done \
-	| xargs -P $(JOBS) -L 1 sh -c 'detector=$$1; seed=$$2; ppm=$$3; shift 3; \
-	    log=$(TWIN_DIR)/timing.$$detector.$$seed.$$ppm.log; \
+	@{ for run in $(TWIN_TIMING_MM); do echo "mueller-mueller $$run" | tr ':' ' '; done; \
+	  for run in $(TWIN_TIMING_GARDNER_RUNS); do echo "gardner $$run $(TWIN_TIMING_GARDNER)" | tr ':' ' '; done; } \
+	| xargs -P $(JOBS) -L 1 sh -c 'detector=$$1; seed=$$2; phase=$$3; ppm=$$4; shift 4; \
+	    log=$(TWIN_DIR)/timing.$$detector.$$seed.$$phase.$$ppm.log; \
 	    $< --test slave --cable c1000 --seed $$seed --symbols $(TWIN_TIMING_SYMBOLS) --ppm $$ppm \
-	      $(TWIN_TIMING_LOOP) "$$@" > $$log; run=$$?; \
-	    sed -n "s/^RESULT /$$detector $$seed $$ppm result /p; s/^LOOP /$$detector $$seed $$ppm loop /p" $$log; \
+	      --chan far_phase=$$phase $(TWIN_TIMING_LOOP) "$$@" > $$log; run=$$?; \
+	    sed -n "s/^RESULT /$$detector $$seed $$phase $$ppm result /p; s/^LOOP /$$detector $$seed $$phase $$ppm loop /p" $$log; \
 	    test $$run -eq 0' sh \
-	  > $(TWIN_DIR)/timing.rows; status=$$?; sort -s -k1,1r -k2,2n -k3,3r -k4,4r $(TWIN_DIR)/timing.rows; \
-	awk -v symbols=$(TWIN_TIMING_SYMBOLS) -v seeds='$(TWIN_TIMING_SEEDS)' -v data_limit=60000 ' \
-	  BEGIN { split("mueller-muller gardner", detector, " "); split(seeds, seed, " "); split("+100 -100", ppm, " "); \
-	    for (i in detector) for (j in seed) for (k in ppm) { runs[detector[i] " " seed[j] " " ppm[k]] = 1; total++ } } \
-	  { run = $$1 " " $$2 " " $$3; key = run " " $$4 } \
+	  > $(TWIN_DIR)/timing.rows; status=$$?; sort -s -k1,1r -k2,2n -k3,3n -k4,4r -k5,5r $(TWIN_DIR)/timing.rows; \
+	awk -v symbols=$(TWIN_TIMING_SYMBOLS) -v mm='$(TWIN_TIMING_MM)' -v gardner='$(TWIN_TIMING_GARDNER_RUNS)' \
+	    -v data_limit=60000 ' \
+	  BEGIN { listed = split(mm, list, " "); for (i = 1; i <= listed; i++) { gsub(":", " ", list[i]); \
+	      runs["mueller-mueller " list[i]] = 1; total_mm++ } \
+	    listed = split(gardner, list, " "); for (i = 1; i <= listed; i++) { gsub(":", " ", list[i]); \
+	      runs["gardner " list[i]] = 1; total_gardner++ } } \
+	  { run = $$1 " " $$2 " " $$3 " " $$4; key = run " " $$5 } \
 	  !(run in runs) || (key in seen) { print "twin-timing: unparsed or unexpected row: " $$0; bad++; next } \
-	  $$4 == "result" && NF == 22 && $$5 == "slave" && $$13 == "twin_data_at" && $$14 ~ /^-?[0-9]+$$/ \
-	    && $$17 == "errors" && $$18 ~ /^[0-9]+\/[0-9]+$$/ && $$19 == "symbols" && $$20 ~ /^[0-9]+$$/ \
-	    { seen[key] = 1; full[run] = 1; data[run] = $$14; split($$18, count, "/"); errors[run] = count[2]; \
-	      checked[run] = $$20; next } \
-	  $$4 == "result" && ($$0 ~ / result slave c1000 too few symbols to measure \([0-9]+\)$$/ \
+	  $$5 == "result" && NF == 23 && $$6 == "slave" && $$14 == "twin_data_at" && $$15 ~ /^-?[0-9]+$$/ \
+	    && $$18 == "errors" && $$19 ~ /^[0-9]+\/[0-9]+$$/ && $$20 == "symbols" && $$21 ~ /^[0-9]+$$/ \
+	    { seen[key] = 1; full[run] = 1; data[run] = $$15; split($$19, count, "/"); errors[run] = count[2]; \
+	      checked[run] = $$21; next } \
+	  $$5 == "result" && ($$0 ~ / result slave c1000 too few symbols to measure \([0-9]+\)$$/ \
 	    || $$0 ~ / result no CONVERGE: phase [0-9]+ cause [0-9]+$$/) { seen[key] = 1; data[run] = -1; next } \
-	  $$4 == "loop" && (($$5 == "closed_at" && $$7 == "steps" && $$8 ~ /^-?[0-9]+$$/ && $$9 == "expected") \
+	  $$5 == "loop" && (($$6 == "closed_at" && $$8 == "steps" && $$9 ~ /^-?[0-9]+$$/ && $$10 == "expected") \
 	    || $$0 ~ / loop no tap record for the measured symbols$$/) { seen[key] = 1; next } \
 	  { print "twin-timing: unparsed or unexpected row: " $$0; bad++ } \
 	  END { for (run in runs) { \
 	      if (!((run " result") in seen)) { print "twin-timing: no result row for " run; bad++; continue } \
 	      if (full[run] && !((run " loop") in seen)) { print "twin-timing: no loop row for " run; bad++ } \
-	      if (run !~ /^mueller-muller /) { if (data[run] >= 0) gardner++; continue } \
+	      if (run !~ /^mueller-mueller /) { if (data[run] >= 0) reached++; continue } \
 	      if (data[run] < 0) { print "twin-timing: no twin DATA on " run; bad++; continue } \
 	      if (data[run] > data_limit) \
 	        { print "twin-timing: twin DATA " data[run] " symbols after probe end on " run " (" data_limit " allowed)"; bad++ } \
@@ -350,5 +359,5 @@ twin-timing: $(TWIN_DIR)/twin_study
 	        { print "twin-timing: " errors[run] " twin errors in " checked[run] " symbols on " run " (0 in " symbols " needed)"; bad++ } } \
 	    if (bad) { print "twin-timing: FAILED with " bad " faults"; exit 1 } \
 	    printf "twin-timing: every row present, Mueller-Mueller reached DATA with no symbol errors on all %d runs, " \
-	      "Gardner (rejected) reached DATA on %d of %d\n", total / 2, gardner, total / 2 }' \
+	      "Gardner (rejected) reached DATA on %d of %d\n", total_mm, reached, total_gardner }' \
 	  $(TWIN_DIR)/timing.rows || status=1; exit $$status
