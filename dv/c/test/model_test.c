@@ -1342,7 +1342,8 @@ struct loop_setting {
   unsigned timing;
   int freeze;
   double precursor;
-  unsigned gate; /* HEK_DATA_GATE */
+  unsigned gate;  /* HEK_DATA_GATE */
+  int other_role; /* CTRL.ROLE written as the other role, which waits for the next QUIET entry */
 };
 
 #define MAX_PLANS 8
@@ -1525,7 +1526,7 @@ static long long drive_plan(long long manual, long long stop, long long last, lo
     if (s - mc >= 300 && (s - mc) % 7 == 3) next_pair_delta = s % 2 ? -1 : 1;
     if (p < ours.plans && s == mc + ours.plan[p].first) {
       write_reg(HEK_TIMING, ours.plan[p].timing);
-      write_reg(HEK_CTRL, 0x00002100u | (unsigned)ours.role |
+      write_reg(HEK_CTRL, 0x00002100u | (unsigned)(ours.role ^ ours.plan[p].other_role) |
                               (ours.plan[p].freeze ? HEK_CTRL_TIMING_FREEZE_MASK : 0u));
       write_reg(GATE_ADDR, ours.plan[p].gate);
       far_precursor = ours.plan[p].precursor;
@@ -1639,7 +1640,7 @@ static void test_timing_loop(int role) {
       {4400, 0x0205u, 0, 0.3, GATE_ALWAYS},    /* the count begins */
       {4900, 0x0205u, 1, 0.3, GATE_ALWAYS},    /* loop frozen, the count goes on */
       {5100, 0x0602u, 0, -0.1, GATE_ALWAYS},   /* KI above KP, precursor below 3/32 */
-      {6000, 0x0205u, 0, -0.1, GATE_NEVER},    /* tracking at gain 0, whatever the mse */
+      {6000, 0x0205u, 0, -0.1, GATE_NEVER, 1}, /* tracking at gain 0, whatever the mse and CTRL.ROLE */
       {6400, 0x0D03u, 0, 0.09375, GATE_NEVER}, /* reset gains while tracking */
   };
   static const struct loop_setting retrain[] = {{0, 0x0602u, 0, 0.0, GATE_ALWAYS}};
