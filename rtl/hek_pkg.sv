@@ -60,6 +60,10 @@ package hek_pkg;
   localparam int unsigned MasterMeasureFirst = MasterHoldSymbols - MasterMeasurePairs;
   // the slave's timing loop runs from this symbol after m_c
   localparam int unsigned TimingStartSymbols = 256;
+  // it tracks after this many symbols in a row with the mse below GATE_THR
+  localparam int unsigned TimingAcquireSymbols = 1024;
+  // a loop step goes out in the first slot starting this many cycles after its pair
+  localparam int unsigned TimingStepCycles = 18;
   // the master's FFE and DFE gears start where the slave's would after its own hold
   localparam int unsigned MasterGearOffset = MasterHoldSymbols - EqHoldSymbols;
 

@@ -24,7 +24,8 @@ module hek_probe
     output logic              [         1:0] dac_symbol_o,
     output logic                             pcs_tx_req_o,
     output hek_train_status_t                status_o,
-    output hek_irq_t                         events_o
+    output hek_irq_t                         events_o,
+    output logic                             mse_below_o
 );
 
   `include "hek_assert.svh"
@@ -318,7 +319,8 @@ module hek_probe
   assign eq_flag_now = eq_pending_q ? eq_flag_q : eq_flag;
   // The MSE gate's compare sits here rather than beside the estimate, where it loaded
   // the DFE's thinnest path.
-  assign eq_gate_now = eq_pending_q ? eq_gate_q : (mse_i < MseWidth'(cfg_i.gate_thr));
+  assign mse_below_o = mse_i < MseWidth'(cfg_i.gate_thr);
+  assign eq_gate_now = eq_pending_q ? eq_gate_q : mse_below_o;
   assign eq_window_now = eq_pending_q ? eq_window_q : eq_status_i.window_end;
 
   always_comb begin

@@ -1,9 +1,9 @@
 // Phase interpolator steps from firmware requests and from the slave-mode timing loop.
 // A Mueller-Mueller detector on the slicer input and the decisions drives a second-order
 // loop once per symbol, and each 2^(14 + KI_SHIFT) of accumulated phase becomes one step
-// in cycle 2 of the third slot after the symbol's own. Symbol m leaves the slicer in slot
-// m + 2, and the loop spends three cycles on it, so that its step is ready in time even
-// for a pair that the FFE held back behind a cut slot.
+// in cycle 2 of the first slot that starts 18 cycles or more after the symbol's pair.
+// The proportional gain is KI_SHIFT until the mse has stayed below GATE_THR for 1,024
+// symbols in a row, and KI_SHIFT - KP_SHIFT from then to the end of the attempt.
 module hek_timing
   import hek_pkg::*;
 (
@@ -19,6 +19,7 @@ module hek_timing
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [GearAgeWidth-1:0] age_i,
     input  hek_measure_t                     measure_i,
+    input  logic                             mse_below_i,
     output hek_sym_t                         measure_sign_o,
     output logic                             pi_step_o,
     output logic                             pi_dir_o
@@ -35,6 +36,11 @@ module hek_timing
   localparam int unsigned SumWidth = PaccWidth + 3;
   localparam int unsigned StepExpBase = 14;
   localparam int unsigned QueueDepth = 3;
+  localparam int unsigned AcquireWidth = $clog2(TimingAcquireSymbols) + 1;
+  localparam int unsigned AgeWidth = 5;
+  localparam logic [AgeWidth-1:0] AgeStep = AgeWidth'(TimingStepCycles);
+  localparam logic [AgeWidth-1:0] AgeFirstStep = AgeWidth'(TimingStepCycles - 2);
+  localparam logic [AgeWidth-1:0] AgeMax = AgeWidth'(TimingStepCycles + DacCycle);
   localparam logic DirLater = 1'b0;
   localparam logic DirEarlier = 1'b1;
 
@@ -107,6 +113,58 @@ module hek_timing
       end
     end
   end
+
+  // pair ages
+  // Each queued pair counts the cycles since its phase-1 strobe, up to AgeMax, for the
+  // slot of its step.
+  logic [AgeWidth-1:0] age_queue_q[QueueDepth];
+  logic [AgeWidth-1:0] age_moved[QueueDepth];
+  logic [AgeWidth-1:0] pair_age;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      age_moved[i] = (symbol_done && i < QueueDepth - 1) ? age_queue_q[(i + 1) % QueueDepth]
+                                                         : age_queue_q[i];
+      if (age_moved[i] != AgeMax) begin
+        age_moved[i] = age_moved[i] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_queue_q <= '{default: '0};
+    end else begin
+      age_queue_q <= age_moved;
+      if (pair_end) begin
+        age_queue_q[queued_left] <= AgeWidth'(1);
+      end
+    end
+  end
+
+  assign pair_age = age_queue_q[0];
+
+  // Acquisition
+  // A slave judges every symbol from m_c, frozen loop or not, with the mse after it.
+  // The judgment comes a cycle after the symbol leaves the slicer, so the gain of the
+  // next symbol already follows it. The top bit of the count is the tracking state.
+  logic [AcquireWidth-1:0] below_q;
+  logic tracking;
+  logic [3:0] loop_gain;
+
+  assign tracking = below_q[AcquireWidth-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      below_q <= '0;
+    end else if (ctl_i.converge_start) begin
+      below_q <= '0;
+    end else if (symbol_q && ctl_i.role && !tracking) begin
+      below_q <= mse_below_i ? below_q + 1'b1 : '0;
+    end
+  end
+
+  assign loop_gain = tracking ? symbol_cfg.gain : symbol_cfg.ki_shift;
 
   // Loop stages
   // The integrator takes u in the cycle that symbol m leaves the slicer, the phase sum
@@ -226,7 +284,7 @@ module hek_timing
   // takes it clipped to 33 bits, sign included, and a flag. For the step, -2^e is the
   // mask and +2^e its complement plus one.
   always_comb begin
-    shifted = shifted_t'(held_q) <<< symbol_cfg.gain;
+    shifted = shifted_t'(held_q) <<< loop_gain;
     shifted_over = run_q && $unsigned(shifted[ShiftedWidth-1:PaccWidth]) !=
         {(ShiftedWidth - PaccWidth) {shifted[ShiftedWidth-1]}};
     term = $signed({shifted[ShiftedWidth-1], shifted[TermWidth-2:0]});
@@ -283,68 +341,63 @@ module hek_timing
   end
 
   // Loop steps
-  // slot_lag counts slot starts against the symbols taken in, from the first CONVERGE
-  // slot, so when the step of symbol m falls due it is the current slot minus m + 1. The
-  // step normally falls due in slot m + 2. Behind a cut slot it can fall due in the first
-  // cycles of slot m + 3, and after a slot stretched by a missing strobe already in slot
-  // m + 1, while the step of m - 1 still waits. A step therefore takes a place in
-  // due_q by the slot starts still to come, and the places move down at each slot start.
-  logic [1:0] slot_lag_q;
-  logic [1:0] slot_lag;
-  logic [1:0] fire_slot;
-  logic [2:0] due_q;
-  logic [2:0] due_dir_q;
-  logic [2:0] due_moved;
-  logic [2:0] due_dir_moved;
-  logic [2:0] due_d;
-  logic [2:0] due_dir_d;
+  // The step of symbol m falls due 16 cycles or more after the phase-1 strobe of pair m,
+  // normally in slot m + 2. It is armed at once when the slot under way already started
+  // 18 cycles after that strobe, else it waits for the next slot start, one cycle as
+  // young if it is 16 cycles old. Two steps meet only after a cut slot or missing
+  // strobes, and the earlier one goes out while the later one is dropped, as is an armed
+  // step whose slot ends before its step cycle.
+  logic slot_ready;
+  logic loop_now;
+  logic loop_young;
+  logic young_q;
+  logic young_dir_q;
+  logic ready_q;
+  logic ready_dir_q;
+  logic loop_armed_q;
+  logic loop_dir_q;
+  logic fire_dir;
 
-  assign slot_lag = slot_lag_q == 2'd3 ? 2'd3 : slot_lag_q + 2'(slot_i.slot_start);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_lag_q <= '0;
-    end else if (ctl_i.converge_start) begin
-      slot_lag_q <= '0;
-    end else begin
-      slot_lag_q <= slot_lag - 2'(symbol_q);
-    end
-  end
-
-  // A step that comes too late for slot m + 3 goes out one slot later rather than not at all.
-  always_comb begin
-    fire_slot = 2'd1;
-    if (slot_lag < 2'd2) begin
-      fire_slot = 2'd2 - slot_lag;
-    end else if (slot_lag == 2'd2 && slot_i.slot_cycle < 4'(DacCycle)) begin
-      fire_slot = 2'd0;
-    end
-  end
-
-  always_comb begin
-    due_moved = due_q;
-    due_dir_moved = due_dir_q;
-    if (slot_i.slot_start) begin
-      due_moved = {1'b0, due_q[2:1]};
-      due_dir_moved = {1'b0, due_dir_q[2:1]};
-    end else if (step_cycle) begin
-      due_moved[0] = 1'b0;
-    end
-    due_d = due_moved;
-    due_dir_d = due_dir_moved;
-    if (loop_fire) begin
-      due_d[fire_slot] = 1'b1;
-      due_dir_d[fire_slot] = loop_earlier ? DirEarlier : DirLater;
-    end
-  end
+  assign fire_dir = loop_earlier ? DirEarlier : DirLater;
+  assign slot_ready = slot_i.slot_cycle < 4'(DacCycle)
+      && pair_age >= AgeStep + AgeWidth'(slot_i.slot_cycle);
+  assign loop_now = loop_fire && slot_ready;
+  assign loop_young = pair_age < AgeStep - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      due_q <= '0;
-      due_dir_q <= '0;
+      young_q      <= 1'b0;
+      young_dir_q  <= DirLater;
+      ready_q      <= 1'b0;
+      ready_dir_q  <= DirLater;
+      loop_armed_q <= 1'b0;
+      loop_dir_q   <= DirLater;
     end else begin
-      due_q <= due_d;
-      due_dir_q <= due_dir_d;
+      young_q <= loop_fire && !loop_now && loop_young;
+      if (loop_fire) begin
+        young_dir_q <= fire_dir;
+      end
+
+      if (slot_i.slot_start) begin
+        ready_q <= 1'b0;
+      end
+      if (young_q && (slot_i.slot_start || !ready_q)) begin
+        ready_q     <= 1'b1;
+        ready_dir_q <= young_dir_q;
+      end else if (loop_fire && !loop_now && !loop_young && (slot_i.slot_start || !ready_q)) begin
+        ready_q     <= 1'b1;
+        ready_dir_q <= fire_dir;
+      end
+
+      if (slot_i.slot_start) begin
+        loop_armed_q <= ready_q || loop_now;
+        loop_dir_q   <= ready_q ? ready_dir_q : fire_dir;
+      end else if (step_cycle) begin
+        loop_armed_q <= 1'b0;
+      end else if (loop_now && !loop_armed_q) begin
+        loop_armed_q <= 1'b1;
+        loop_dir_q   <= fire_dir;
+      end
     end
   end
 
@@ -382,8 +435,8 @@ module hek_timing
 
   // Step output
   // A firmware step takes the step cycle and the loop's step of that slot is lost.
-  assign pi_step_o = (armed_q || due_q[0]) && step_cycle;
-  assign issue_dir = armed_q ? request_dir_q : due_dir_q[0];
+  assign pi_step_o = (armed_q || loop_armed_q) && step_cycle;
+  assign issue_dir = armed_q ? request_dir_q : loop_dir_q;
   assign pi_dir_o  = pi_step_o ? issue_dir : dir_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -420,6 +473,147 @@ module hek_timing
     end
   end
 
+  // acquisition counted apart from the design's own count
+  int unsigned below_run_q;
+  logic acquired_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      below_run_q <= 0;
+      acquired_q  <= 1'b0;
+    end else if (ctl_i.converge_start) begin
+      below_run_q <= 0;
+      acquired_q  <= 1'b0;
+    end else if (symbol_q && ctl_i.role) begin
+      below_run_q <= mse_below_i ? below_run_q + 1 : 0;
+      if (mse_below_i && below_run_q + 1 >= TimingAcquireSymbols) begin
+        acquired_q <= 1'b1;
+      end
+    end
+  end
+
+  // The step rule with exact cycle counts. Each loop step keeps the cycle of its pair's
+  // phase-1 strobe, and at a slot start the oldest step whose strobe lies 18 or more
+  // cycles back is expected in that slot while the others that qualify are lost. A step
+  // that falls due after its slot started, but before cycle 2, belongs to that slot.
+  localparam int unsigned CheckDepth = 8;
+  longint cycle_q;
+  longint slot_start_at_q;
+  longint strobe_at_q[CheckDepth];
+  int unsigned strobes_q;
+  longint wait_at_q[CheckDepth];
+  logic wait_dir_q[CheckDepth];
+  int unsigned waits_q;
+  logic expect_q;
+  logic expect_dir_q;
+  logic late_q;
+  logic overflow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= 0;
+      slot_start_at_q <= 0;
+      strobe_at_q <= '{default: 0};
+      strobes_q <= 0;
+      wait_at_q <= '{default: 0};
+      wait_dir_q <= '{default: 1'b0};
+      waits_q <= 0;
+      expect_q <= 1'b0;
+      expect_dir_q <= 1'b0;
+      late_q <= 1'b0;
+      overflow_q <= 1'b0;
+    end else begin
+      longint strobes[CheckDepth];
+      int unsigned count;
+      longint waiting[CheckDepth];
+      logic waiting_dir[CheckDepth];
+      int unsigned waits;
+      int unsigned kept;
+      longint fired_at;
+      longint slot_at;
+      logic expected;
+      logic expected_dir;
+      logic late;
+      logic overflow;
+      strobes = strobe_at_q;
+      count = strobes_q;
+      waiting = wait_at_q;
+      waiting_dir = wait_dir_q;
+      waits = waits_q;
+      expected = expect_q;
+      expected_dir = expect_dir_q;
+      slot_at = slot_i.slot_start ? cycle_q : slot_start_at_q;
+      late = 1'b0;
+      overflow = 1'b0;
+      fired_at = count > 0 ? strobes[0] : cycle_q;
+
+      if (step_cycle) begin
+        expected = 1'b0;
+      end
+      if (loop_fire) begin
+        if (waits < CheckDepth) begin
+          waiting[waits] = fired_at;
+          waiting_dir[waits] = fire_dir;
+          waits++;
+        end else begin
+          overflow = 1'b1;
+        end
+      end
+      if (slot_i.slot_start) begin
+        expected = 1'b0;
+      end
+      if (slot_i.slot_start || (loop_fire && cycle_q - slot_at < longint'(DacCycle))) begin
+        kept = 0;
+        for (int unsigned i = 0; i < CheckDepth; i++) begin
+          if (i < waits) begin
+            if (slot_at - waiting[i] >= longint'(TimingStepCycles)) begin
+              if (!expected) begin
+                expected = 1'b1;
+                expected_dir = waiting_dir[i];
+              end
+            end else begin
+              waiting[kept] = waiting[i];
+              waiting_dir[kept] = waiting_dir[i];
+              kept++;
+            end
+          end
+        end
+        waits = kept;
+      end
+      if (loop_fire && cycle_q - slot_at >= longint'(DacCycle)
+          && slot_at - fired_at >= longint'(TimingStepCycles)) begin
+        late = 1'b1;
+      end
+
+      if (symbol_done && count > 0) begin
+        for (int unsigned i = 0; i < CheckDepth - 1; i++) begin
+          strobes[i] = strobes[i+1];
+        end
+        count--;
+      end
+      if (pair_end) begin
+        if (count < CheckDepth) begin
+          strobes[count] = cycle_q;
+          count++;
+        end else begin
+          overflow = 1'b1;
+        end
+      end
+
+      cycle_q <= cycle_q + 1;
+      slot_start_at_q <= slot_at;
+      strobe_at_q <= strobes;
+      strobes_q <= count;
+      wait_at_q <= waiting;
+      wait_dir_q <= waiting_dir;
+      waits_q <= waits;
+      expect_q <= expected;
+      expect_dir_q <= expected_dir;
+      late_q <= late;
+      overflow_q <= overflow;
+    end
+  end
+
   // u, the integrator and the phase sum at full width
   logic signed [SlicerWidth+1:0] detector_exact;
   logic signed [IntegWidth+1:0] integ_exact;
@@ -451,13 +645,15 @@ module hek_timing
   `HEK_ASSERT(a_queue_in_step, symbol_in |-> queued_q != '0)
   `HEK_ASSERT(a_queue_room, pair_end |-> queued_left < 2'(QueueDepth))
   `HEK_ASSERT(a_queue_empty_at_start, ctl_i.converge_start |-> queued_q == '0)
-  // a step never replaces one still due, and one armed waits for its step cycle
-  `HEK_ASSERT(a_step_kept, loop_fire |-> !due_moved[fire_slot])
-  `HEK_ASSERT(a_step_cycle_comes, due_q[0] |-> !slot_i.slot_start)
-  `HEK_ASSERT(a_loop_step_issued, due_q[0] && step_cycle |-> pi_step_o)
-  // the step of symbol m falls due before slot cycle 2 of slot m + 3
-  `HEK_ASSERT(a_loop_step_in_time,
-              loop_fire |-> slot_lag < 2'd2 || (slot_lag == 2'd2 && slot_i.slot_cycle < 4'(DacCycle)))
+  // the slot of each loop step, and the acquisition state and gain
+  `HEK_ASSERT(a_loop_step_rule, step_cycle && !armed_q |->
+              pi_step_o == expect_q && (!pi_step_o || pi_dir_o == expect_dir_q))
+  `HEK_ASSERT(a_loop_step_in_time, !late_q && !overflow_q)
+  `HEK_ASSERT(a_pair_age_at_step, loop_fire |-> pair_age >= AgeFirstStep)
+  `HEK_ASSERT(a_young_alone, young_q |-> !loop_fire)
+  `HEK_ASSERT(a_tracks_after_acquire, tracking == acquired_q)
+  `HEK_ASSERT(a_gain_while_acquiring, run_q && !tracking |-> loop_gain == symbol_cfg.ki_shift)
+  `HEK_ASSERT(a_gain_while_tracking, run_q && tracking |-> loop_gain == symbol_cfg.gain)
   `HEK_ASSERT(a_integ_saturates, !(loop_run || measure_run) || (integ_exact > (IntegWidth + 2)'(IntegMax)
               ? integ_d == IntegMax : integ_exact < (IntegWidth + 2)'(IntegMin)
               ? integ_d == IntegMin : (IntegWidth + 2)'(integ_d) == integ_exact))
@@ -468,9 +664,11 @@ module hek_timing
   `HEK_ASSERT(a_step_later, !adjust_q || loop_later == (pacc_q >= threshold))
   `HEK_ASSERT(a_step_earlier, !adjust_q || loop_earlier == (pacc_q <= -threshold))
   `HEK_COVER(c_loop_step, pi_step_o && !armed_q)
-  `HEK_COVER(c_loop_step_lost, step_cycle && armed_q && due_q[0])
-  `HEK_COVER(c_loop_step_armed_at_once, loop_fire && fire_slot == 2'd0)
-  `HEK_COVER(c_loop_steps_waiting, due_q[1] && due_q[2])
+  `HEK_COVER(c_loop_step_lost, step_cycle && armed_q && loop_armed_q)
+  `HEK_COVER(c_loop_step_armed_at_once, loop_now)
+  `HEK_COVER(c_loop_step_young, young_q)
+  `HEK_COVER(c_loop_step_meets_ready, loop_fire && ready_q && !slot_i.slot_start)
+  `HEK_COVER(c_tracking, run_q && tracking)
   `HEK_COVER(c_loop_step_in_slot_start, loop_fire && slot_i.slot_start)
   `HEK_COVER(c_integ_saturates, loop_run && (integ_d == IntegMax || integ_d == IntegMin))
   `HEK_COVER(c_pacc_saturates, run_q && (pacc_sum == PaccMax || pacc_sum == PaccMin))

@@ -78,6 +78,7 @@ hek_cfg_t cfg;
   logic [AgcCodeWidth-1:0] agc_code;
   logic signed [DcWidth-1:0] dc;
   logic [MseWidth-1:0] mse;
+  logic mse_below;
 
   assign phase = ctl.phase;
   assign ec_loaded = ec_status.loaded;
@@ -100,7 +101,8 @@ hek_cfg_t cfg;
       .dac_symbol_o   (dac_symbol_o),
       .pcs_tx_req_o   (pcs_tx_req_o),
       .status_o       (train_status),
-      .events_o       (probe_events)
+      .events_o       (probe_events),
+      .mse_below_o    (mse_below)
   );
 
   hek_rxfront u_rxfront (
@@ -207,6 +209,7 @@ hek_cfg_t cfg;
       .slicer_i      (slicer),
       .age_i         (eq_age),
       .measure_i     (measure),
+      .mse_below_i   (mse_below),
       .measure_sign_o(measure_sign),
       .pi_step_o     (pi_step_o),
       .pi_dir_o      (pi_dir_o)

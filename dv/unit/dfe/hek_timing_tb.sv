@@ -29,6 +29,7 @@ module hek_timing_tb;
   hek_slicer_t slicer;
   logic [GearAgeWidth-1:0] age;
   hek_measure_t measure;
+  logic mse_below;
   hek_sym_t measure_sign;
   logic pi_step;
   logic pi_dir;
@@ -43,6 +44,7 @@ module hek_timing_tb;
       .slicer_i      (slicer),
       .age_i         (age),
       .measure_i     (measure),
+      .mse_below_i   (mse_below),
       .measure_sign_o(measure_sign),
       .pi_step_o     (pi_step),
       .pi_dir_o      (pi_dir)
@@ -92,13 +94,25 @@ module hek_timing_tb;
   endfunction
 
   // Loop model, from the formulas of the timing recovery section
-  // It runs at the phase-1 strobe of pair m, with the settings in force there, and
-  // schedules the step for slot m + 3.
+  // It runs at the phase-1 strobe of pair m, with the settings in force there and the
+  // acquisition state that the judgments of the symbols before m left, and keeps the
+  // strobe's cycle with the step for the step rule.
 
   longint q_of[longint];
   bit pair_eq[longint];
   bit role_of[longint];
-  int loop_due[longint];  // slot -> direction
+  longint pending_strobe[$];  // loop steps waiting for their slot, oldest first
+  bit pending_dir[$];
+  bit below_of[longint];
+  bit tracking_after[longint];
+  bit judged[$];  // directed judgments of the next slave symbols
+  bit judge_due;
+  bit judge_value;
+  longint below_run;
+  bit tracking;
+  longint track_from;  // first symbol at the tracking gain
+  int below_permille;
+  longint tracked_symbols;
   longint first_slot;  // m_c
   longint integ;
   longint pacc;
@@ -125,7 +139,7 @@ module hek_timing_tb;
   function automatic void loop_symbol(longint m);
     int kp = int'(cfg.kp_shift);
     int ki = int'(cfg.ki_shift);
-    int gain = ki > kp ? ki - kp : 0;
+    int gain = tracking ? (ki > kp ? ki - kp : 0) : ki;
     longint threshold = longint'(1) << (14 + ki);
     longint q = q_of[m];
     int d = slice(q);
@@ -135,6 +149,18 @@ module hek_timing_tb;
     d_before = d;
     role_of[m] = ctl.role;
     if (!ctl.role) return;
+    // the judgment of m counts for the gain of m + 1 on, frozen loop or not
+    if (judged.size() > 0) below_of[m] = judged.pop_front();
+    else below_of[m] = rand_range(0, 999) < below_permille;
+    if (tracking) tracked_symbols++;
+    if (!tracking) begin
+      below_run = below_of[m] ? below_run + 1 : 0;
+      if (below_run >= TimingAcquireSymbols) begin
+        tracking = 1;
+        track_from = m + 1;
+      end
+    end
+    tracking_after[m] = tracking;
     if (cfg.timing_freeze) begin
       frozen_symbols++;
       return;
@@ -154,11 +180,13 @@ module hek_timing_tb;
     if (pacc == threshold || pacc == -threshold) exact_steps++;
     if (pacc >= threshold) begin
       pacc -= threshold;
-      loop_due[m+3] = 0;
+      pending_strobe.push_back(cyc);
+      pending_dir.push_back(0);
       model_steps++;
     end else if (pacc <= -threshold) begin
       pacc += threshold;
-      loop_due[m+3] = 1;
+      pending_strobe.push_back(cyc);
+      pending_dir.push_back(1);
       model_steps++;
     end
   endfunction
@@ -217,7 +245,10 @@ module hek_timing_tb;
   longint loop_issued;
   longint loop_lost;
   longint issued;
-  longint watched_slots[$];
+  longint watch_from;  // loop steps of pairs strobed from this cycle on are watched
+  bit loop_now_watched;
+  longint watched_due;
+  longint watched_lost;
   longint watched_steps;
   int cut_runs;
 
@@ -295,6 +326,9 @@ module hek_timing_tb;
         ctl.phase = PhConverge;
         ctl.converge_start = 1'b1;
         first_slot = slot_index;
+        below_run = 0;
+        tracking = 0;
+        track_from = -1;
         integ = 0;
         pacc = 0;
         q_before = 0;
@@ -323,6 +357,11 @@ module hek_timing_tb;
       end
     end
 
+    // the judgment of a symbol comes with its mse a cycle after the slicer, and the line
+    // carries noise in every other cycle
+    mse_below = judge_due ? judge_value : rand_range(0, 1) == 1;
+    judge_due = 0;
+
     // slicer output
     check(slicer_queue.size() == 0 || slicer_queue[0].cycle >= cyc, "stimulus out of order");
     if (slicer_queue.size() > 0 && slicer_queue[0].cycle == cyc) begin
@@ -332,6 +371,8 @@ module hek_timing_tb;
       slicer.d = 2'(slice(q_of[e.symbol]));
       slicer.err = SlicerWidth'(q_of[e.symbol] - longint'(SlicerLevel) * slice(q_of[e.symbol]));
       age = GearAgeWidth'(e.symbol - first_slot + 1);
+      judge_due = 1;
+      judge_value = below_of.exists(e.symbol) ? below_of[e.symbol] : rand_range(0, 1) == 1;
       // the loop words hold the update of the symbol three cycles on
       if (role_of[e.symbol]) begin
         check_queue.push_back(e.symbol);
@@ -350,6 +391,8 @@ module hek_timing_tb;
       check(longint'(dut.integ_q) == integ_after[m] && longint'(dut.pacc_q) == pacc_after[m],
             $sformatf("loop words after symbol %0d: %0d %0d, expected %0d %0d", m,
                       dut.integ_q, dut.pacc_q, integ_after[m], pacc_after[m]));
+      check(dut.tracking == tracking_after[m], $sformatf(
+            "symbol %0d: tracking %0b, expected %0b", m, dut.tracking, tracking_after[m]));
       state_checks++;
     end
 
@@ -380,31 +423,50 @@ module hek_timing_tb;
             ));
       dir_now = expect_dir;
       issued++;
-      if (loop_now && !due && watched_slots.size() > 0 && watched_slots[0] == slot_index) begin
-        watched_steps++;
-      end
+      if (loop_now && !due && loop_now_watched) watched_steps++;
     end else begin
       check(pi_dir == dir_now, "direction held between steps");
-    end
-    if (watched_slots.size() > 0 && slot_pos == StepCycle && watched_slots[0] == slot_index) begin
-      void'(watched_slots.pop_front());
     end
 
     // schedule update at the end of this cycle
     if (slot_pos == StepCycle) begin
       if (loop_now && due) loop_lost++;
+      if (loop_now && due && loop_now_watched) watched_lost++;
       if (loop_now && !due) loop_issued++;
       due = 0;
       loop_now = 0;
     end
+    // The oldest loop step whose pair's strobe lies 18 or more cycles back takes this
+    // slot, and the others that qualify are lost.
     if (start) begin
+      int kept = 0;
       due = waiting && !manual;
       due_dir = waiting_dir;
       waiting = 0;
-      loop_now = loop_due.exists(slot_index);
-      if (loop_now) begin
-        loop_now_dir = loop_due[slot_index] != 0;
-        loop_due.delete(slot_index);
+      // a loop step whose slot ended before its step cycle is lost
+      if (loop_now) loop_lost++;
+      if (loop_now && loop_now_watched) watched_lost++;
+      loop_now = 0;
+      loop_now_watched = 0;
+      foreach (pending_strobe[i]) begin
+        if (cyc - pending_strobe[i] >= TimingStepCycles) begin
+          if (!loop_now) begin
+            loop_now = 1;
+            loop_now_dir = pending_dir[i];
+            loop_now_watched = watch_from >= 0 && pending_strobe[i] >= watch_from;
+          end else begin
+            loop_lost++;
+            if (watch_from >= 0 && pending_strobe[i] >= watch_from) watched_lost++;
+          end
+        end else begin
+          pending_strobe[kept] = pending_strobe[i];
+          pending_dir[kept] = pending_dir[i];
+          kept++;
+        end
+      end
+      while (pending_strobe.size() > kept) begin
+        void'(pending_strobe.pop_back());
+        void'(pending_dir.pop_back());
       end
     end
     if (manual) begin
@@ -437,14 +499,17 @@ module hek_timing_tb;
   // come with the given gaps, two for slot m and two for slot m + 1. The attempt fails
   // with a BACKOFF of one slot at m + 1, and QUIET follows. The front end takes the given
   // latency for pairs m - 3 to m - 1, slot m - 2 lasts 10 cycles, slot m - 1 and slot
-  // m + 2 as given. The steps due from m - 2, m - 1 and m must go out in cycle 2 of slots
-  // m + 1, m + 2 and m + 3.
+  // m + 2 as given. The steps due from m - 2, m - 1 and m go out as the step rule says,
+  // and each is either issued or lost by the rule.
   task automatic cut_slot(int gaps[4], int latency, int before_len, int next_len);
     longint m;
+    longint steps_before;
     slot_plan_t plan;
     front_latency = latency;
     while (!(slot_pos == slot_len - 1)) drive_cycle();
     m = slot_index + 3;
+    watch_from = cyc + 1;
+    steps_before = model_steps;
     $display("hek_timing_tb: cut slot %0d with gaps %0d %0d %0d %0d, front end latency %0d, slots of %0d and %0d cycles around",
              m, gaps[0], gaps[1], gaps[2], gaps[3], latency, before_len, next_len);
     plan.phase = PhConverge;
@@ -466,13 +531,13 @@ module hek_timing_tb;
     slot_plan.push_back(plan);
     run_slots(3);
     while (!(slot_pos == slot_len - 1)) drive_cycle();
-    check(loop_due.exists(m + 1) && loop_due.exists(m + 2) && loop_due.exists(m + 3),
-          $sformatf("cut slot %0d: no loop step due in slots %0d to %0d", m, m + 1, m + 3));
-    watched_slots.push_back(m + 1);
-    watched_slots.push_back(m + 2);
-    watched_slots.push_back(m + 3);
+    check(model_steps - steps_before == 3, $sformatf(
+          "cut slot %0d: %0d loop steps due from pairs %0d to %0d", m, model_steps - steps_before,
+          m - 2, m));
     phase_next = PhQuiet;
     run_slots(5);
+    check(pending_strobe.size() == 0, $sformatf("cut slot %0d: loop steps still wait", m));
+    watch_from = -1;
     front_latency = 0;
     cut_runs++;
   endtask
@@ -492,7 +557,11 @@ module hek_timing_tb;
     slicer_queue.delete();
     check_queue.delete();
     check_cycle.delete();
-    loop_due.delete();
+    pending_strobe.delete();
+    pending_dir.delete();
+    judge_due = 0;
+    below_run = 0;
+    tracking = 0;
     foreach (pair_eq[n]) pair_eq[n] = 0;
     phase_next = PhIdle;
     ctl.phase = PhIdle;
@@ -530,6 +599,9 @@ module hek_timing_tb;
     slot_len = 12;
     strobe0_pos = -1;
     first_slot = 0;
+    track_from = -1;
+    watch_from = -1;
+    below_permille = 0;
     level = 8192;
     noise = 1500;
     beta = 0;
@@ -550,8 +622,9 @@ module hek_timing_tb;
     manual_permille = 300;
     run(1000);
 
-    // slave mode with the reset gains, late then early
+    // slave mode with the reset gains, late then early, tracking after 1,024 symbols
     manual_permille = 5;
+    below_permille = 1000;
     converge(1'b1);
     run(8000);
     phase_next = PhData;
@@ -573,6 +646,7 @@ module hek_timing_tb;
       if (rand_range(0, 3) == 0) cfg_next.kp_shift = 4'(rand_range(0, 15));
       if (rand_range(0, 3) == 0) cfg_next.ki_shift = 4'(rand_range(0, 15));
       if (rand_range(0, 5) == 0) manual_permille = rand_range(0, 400);
+      if (rand_range(0, 3) == 0) below_permille = rand_range(995, 1000);
     end
     wild = 0;
     cfg_next.timing_freeze = 1'b0;
@@ -612,6 +686,22 @@ module hek_timing_tb;
             pacc_after[m+3], integ_after[m+4], pacc_after[m+4]));
     end
     directed.delete();
+
+    // The loop acquires at KI_SHIFT until 1,024 judgments in a row are below GATE_THR.
+    // With 1,023 below, one above and 1,024 below from m_c, symbol m_c + 2,048 is the
+    // first at KI_SHIFT - KP_SHIFT.
+    cfg_next.ki_shift = 4'd7;
+    cfg_next.kp_shift = 4'd3;
+    manual_permille = 0;
+    below_permille = 0;
+    converge(1'b1);
+    for (int i = 0; i < 2 * TimingAcquireSymbols; i++) judged.push_back(i != TimingAcquireSymbols - 1);
+    run_slots(2 * TimingAcquireSymbols + 50);
+    check(track_from == first_slot + 2 * TimingAcquireSymbols, $sformatf(
+          "tracking from symbol m_c + %0d, expected m_c + %0d", track_from - first_slot,
+          2 * TimingAcquireSymbols));
+    below_permille = 1000;
+    run_slots(200);
 
     // an integrator and a phase accumulator at their limits, both ways
     cfg_next.ki_shift = 4'd0;
@@ -697,11 +787,13 @@ module hek_timing_tb;
         ));
     check(manual_steps > 100 && state_checks > 3000, "manual requests and loop words seen");
     check(exact_steps >= 1, "steps from a pacc exactly on the threshold");
+    check(tracked_symbols > 1000, "symbols at the tracking gain");
     check(measure_terms > 50, "main tap measurement terms");
     check(integ_high > 0 && integ_low > 0 && pacc_saturated > 0 && frozen_symbols > 0
           && early_symbols > 0 && nonzero_u > 1000, "integrator, accumulator, freeze and start reached");
-    check(cut_runs == 39 && watched_steps == 3 * cut_runs, $sformatf(
-          "%0d of %0d steps around cut slots", watched_steps, 3 * cut_runs));
+    check(cut_runs == 39 && watched_steps + watched_lost == 3 * cut_runs && watched_steps > 0,
+          $sformatf("%0d issued and %0d lost of %0d steps around cut slots", watched_steps,
+                    watched_lost, 3 * cut_runs));
     $display(
         "hek_timing_tb: %0d steps issued, %0d manual requests, %0d loop steps issued, %0d lost",
         issued, manual_steps, loop_issued, loop_lost);
@@ -709,7 +801,9 @@ module hek_timing_tb;
              integ_high + integ_low, pacc_saturated, frozen_symbols);
     $display("hek_timing_tb: %0d loop word checks, %0d steps from a pacc on the threshold",
              state_checks, exact_steps);
-    $display("hek_timing_tb: %0d steps around cut slots in time", watched_steps);
+    $display("hek_timing_tb: %0d steps around cut slots issued by the step rule, %0d lost by it",
+             watched_steps, watched_lost);
+    $display("hek_timing_tb: %0d symbols at the tracking gain", tracked_symbols);
     if (errors == 0) $display("PASS hek_timing_tb (%0d checks)", checks);
     else $fatal(1, "FAIL hek_timing_tb: %0d errors", errors);
     $finish;

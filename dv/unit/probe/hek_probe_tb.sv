@@ -46,6 +46,7 @@ module hek_probe_tb;
   logic pcs_req;
   hek_train_status_t status;
   hek_irq_t events;
+  logic mse_below;
 
   hek_probe dut (
       .clk_i          (clk),
@@ -65,7 +66,8 @@ module hek_probe_tb;
       .dac_symbol_o   (dac_symbol),
       .pcs_tx_req_o   (pcs_req),
       .status_o       (status),
-      .events_o       (events)
+      .events_o       (events),
+      .mse_below_o    (mse_below)
   );
 
   // Checking and random numbers
@@ -588,6 +590,12 @@ module hek_probe_tb;
     phase_prev = ph;
     cfg_prev   = cfg;
   endtask
+
+  // the timing loop's judgment of each symbol against GATE_THR
+  always @(negedge clk) begin
+    if (rst_n) `CHECK(mse_below == (longint'(mse) < longint'(cfg.gate_thr)),
+                      $sformatf("mse %0d against GATE_THR %0d: below %0b", mse, cfg.gate_thr, mse_below))
+  end
 
   // strobe engine
   always @(posedge clk) begin
