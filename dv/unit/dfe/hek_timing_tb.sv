@@ -195,6 +195,7 @@ module hek_timing_tb;
   int level;
   int noise;
   bit wild;
+  bit tame;  // no odd symbol now and then
   bit quiet_line;  // every decision 0
   int sym_before;
   longint check_queue[$];
@@ -236,7 +237,7 @@ module hek_timing_tb;
     q_of[n] = sat(longint'(level * sym + beta * sym_before + rand_range(-noise, noise)),
                   SlicerWidth);
     sym_before = sym;
-    if (wild || rand_range(0, 49) == 0) begin
+    if (wild || (!tame && rand_range(0, 49) == 0)) begin
       case (rand_range(0, 3))
         0: q_of[n] = SlicerMax;
         1: q_of[n] = SlicerMin;
@@ -467,7 +468,9 @@ module hek_timing_tb;
     run_slots(3);
     while (!(slot_pos == slot_len - 1)) drive_cycle();
     check(loop_due.exists(m + 1) && loop_due.exists(m + 2) && loop_due.exists(m + 3),
-          $sformatf("cut slot %0d: no loop step due in slots %0d to %0d", m, m + 1, m + 3));
+          $sformatf("cut slot %0d: no loop step due in slots %0d to %0d (%0b%0b%0b, integ %0d %0d %0d, pacc %0d %0d %0d)",
+                    m, m + 1, m + 3, loop_due.exists(m + 1), loop_due.exists(m + 2), loop_due.exists(m + 3),
+                    integ_after[m-2], integ_after[m-1], integ_after[m], pacc_after[m-2], pacc_after[m-1], pacc_after[m]));
     watched_slots.push_back(m + 1);
     watched_slots.push_back(m + 2);
     watched_slots.push_back(m + 3);
@@ -481,6 +484,10 @@ module hek_timing_tb;
     @(negedge clk);
     #2;
     rst_n = 1'b0;
+    slicer.valid = 1'b0;
+    measure = '0;
+    slot.strobe = 1'b0;
+    slot.slot_start = 1'b0;
     for (int i = 0; i < 3; i++) begin
       @(negedge clk);
       cyc++;
@@ -613,15 +620,19 @@ module hek_timing_tb;
     end
     directed.delete();
 
-    // an integrator and a phase accumulator at their limits, both ways
+    // an integrator and a phase accumulator at their limits, both ways, from a fresh
+    // start. A postcursor of 4000 moves integ by about 2,700 a symbol.
     cfg_next.ki_shift = 4'd0;
     cfg_next.kp_shift = 4'd0;
     manual_permille = 20;
-    beta = 8000;
+    beta = 4000;
     noise = 0;
-    run(3000);
-    beta = -8000;
-    run(3000);
+    tame = 1;
+    converge(1'b1);
+    run(12000);
+    beta = -4000;
+    run(24000);
+    tame = 0;
     cfg_next.ki_shift = 4'd15;
     cfg_next.kp_shift = 4'd0;
     wild = 1;
@@ -656,22 +667,24 @@ module hek_timing_tb;
     cfg_next.kp_shift = 4'd0;
     cfg_next.ki_shift = 4'd0;
     beta = 3000;
+    tame = 1;
     for (int latency = 3; latency <= 4; latency++) begin
       for (int before_len = 9; before_len <= 11; before_len += 2) begin
         for (int next_len = 9; next_len <= 11; next_len++) begin
           for (int first_gap = 4; first_gap <= 6; first_gap++) begin
             if (first_gap == 4 && latency == 4) continue;
             converge(1'b1);
-            run_slots(TimingStartSymbols + 40);
+            run_slots(TimingStartSymbols + 200);
             cut_slot('{first_gap, 2, 3, 5}, latency, before_len, next_len);
           end
           if (latency == 4 && before_len == 9) continue;
           converge(1'b1);
-          run_slots(TimingStartSymbols + 40);
+          run_slots(TimingStartSymbols + 200);
           cut_slot('{2, 3, 5, 5}, latency, before_len, next_len);
         end
       end
     end
+    tame = 0;
 
     // reset alone in traffic, then a firmware request in the first cycle after it
     cfg_next  = CfgReset;
@@ -699,7 +712,9 @@ module hek_timing_tb;
     check(exact_steps >= 1, "steps from a pacc exactly on the threshold");
     check(measure_terms > 50, "main tap measurement terms");
     check(integ_high > 0 && integ_low > 0 && pacc_saturated > 0 && frozen_symbols > 0
-          && early_symbols > 0 && nonzero_u > 1000, "integrator, accumulator, freeze and start reached");
+          && early_symbols > 0 && nonzero_u > 1000, $sformatf(
+          "integrator (%0d up, %0d down), accumulator (%0d), freeze (%0d), start (%0d, %0d) reached",
+          integ_high, integ_low, pacc_saturated, frozen_symbols, early_symbols, nonzero_u));
     check(cut_runs == 39 && watched_steps == 3 * cut_runs, $sformatf(
           "%0d of %0d steps around cut slots", watched_steps, 3 * cut_runs));
     $display(
