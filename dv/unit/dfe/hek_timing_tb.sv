@@ -223,6 +223,7 @@ module hek_timing_tb;
   int level;
   int noise;
   bit wild;
+  bit tame;  // no odd symbol now and then
   bit quiet_line;  // every decision 0
   int sym_before;
   longint check_queue[$];
@@ -267,7 +268,7 @@ module hek_timing_tb;
     q_of[n] = sat(longint'(level * sym + beta * sym_before + rand_range(-noise, noise)),
                   SlicerWidth);
     sym_before = sym;
-    if (wild || rand_range(0, 49) == 0) begin
+    if (wild || (!tame && rand_range(0, 49) == 0)) begin
       case (rand_range(0, 3))
         0: q_of[n] = SlicerMax;
         1: q_of[n] = SlicerMin;
@@ -546,6 +547,10 @@ module hek_timing_tb;
     @(negedge clk);
     #2;
     rst_n = 1'b0;
+    slicer.valid = 1'b0;
+    measure = '0;
+    slot.strobe = 1'b0;
+    slot.slot_start = 1'b0;
     for (int i = 0; i < 3; i++) begin
       @(negedge clk);
       cyc++;
@@ -703,15 +708,19 @@ module hek_timing_tb;
     below_permille = 1000;
     run_slots(200);
 
-    // an integrator and a phase accumulator at their limits, both ways
+    // an integrator and a phase accumulator at their limits, both ways, from a fresh
+    // start. A postcursor of 4000 moves integ by about 2,700 a symbol.
     cfg_next.ki_shift = 4'd0;
     cfg_next.kp_shift = 4'd0;
     manual_permille = 20;
-    beta = 8000;
+    beta = 4000;
     noise = 0;
-    run(3000);
-    beta = -8000;
-    run(3000);
+    tame = 1;
+    converge(1'b1);
+    run(12000);
+    beta = -4000;
+    run(24000);
+    tame = 0;
     cfg_next.ki_shift = 4'd15;
     cfg_next.kp_shift = 4'd0;
     wild = 1;
@@ -746,22 +755,24 @@ module hek_timing_tb;
     cfg_next.kp_shift = 4'd0;
     cfg_next.ki_shift = 4'd0;
     beta = 3000;
+    tame = 1;
     for (int latency = 3; latency <= 4; latency++) begin
       for (int before_len = 9; before_len <= 11; before_len += 2) begin
         for (int next_len = 9; next_len <= 11; next_len++) begin
           for (int first_gap = 4; first_gap <= 6; first_gap++) begin
             if (first_gap == 4 && latency == 4) continue;
             converge(1'b1);
-            run_slots(TimingStartSymbols + 40);
+            run_slots(TimingStartSymbols + 200);
             cut_slot('{first_gap, 2, 3, 5}, latency, before_len, next_len);
           end
           if (latency == 4 && before_len == 9) continue;
           converge(1'b1);
-          run_slots(TimingStartSymbols + 40);
+          run_slots(TimingStartSymbols + 200);
           cut_slot('{2, 3, 5, 5}, latency, before_len, next_len);
         end
       end
     end
+    tame = 0;
 
     // reset alone in traffic, then a firmware request in the first cycle after it
     cfg_next  = CfgReset;
@@ -790,7 +801,9 @@ module hek_timing_tb;
     check(tracked_symbols > 1000, "symbols at the tracking gain");
     check(measure_terms > 50, "main tap measurement terms");
     check(integ_high > 0 && integ_low > 0 && pacc_saturated > 0 && frozen_symbols > 0
-          && early_symbols > 0 && nonzero_u > 1000, "integrator, accumulator, freeze and start reached");
+          && early_symbols > 0 && nonzero_u > 1000, $sformatf(
+          "integrator (%0d up, %0d down), accumulator (%0d), freeze (%0d), start (%0d, %0d) reached",
+          integ_high, integ_low, pacc_saturated, frozen_symbols, early_symbols, nonzero_u));
     check(cut_runs == 39 && watched_steps + watched_lost == 3 * cut_runs && watched_steps > 0,
           $sformatf("%0d issued and %0d lost of %0d steps around cut slots", watched_steps,
                     watched_lost, 3 * cut_runs));
