@@ -1,7 +1,8 @@
 // Timing loop tests of the top level
 
 // A loop step due from symbol m is issued in slot cycle 2 of slot m + LoopStepDelay
-localparam int LoopStepDelay = 2;
+// while the slots last 9 to 11 cycles
+localparam int LoopStepDelay = 3;
 
 // noise of the channel as drawn, while a test asks for it
 bit noise_watch;
@@ -108,8 +109,8 @@ endtask
 // 2. A slave in CONVERGE with KP_SHIFT 0 and KI_SHIFT 0 steps from every
 // symbol. After eight slots with a step each, an extra strobe cuts slot m, the
 // attempt fails with SPACING at slot m + 1 and QUIET begins at slot m + 2, and
-// the steps due from the last symbols before the cut must still go out in
-// their slots. The channel takes no steps from slot m - 2 on, so the strobes
+// the steps due from the last symbols before the cut must still go out in the
+// slots that the step rule gives them, as the model issues them. The channel takes no steps from slot m - 2 on, so the strobes
 // of slots m and m + 1 come at slot cycles 4 and 9 as without steps. Each round
 // puts the extra strobe at another slot cycle of slot m. At slot cycle 2 the
 // phase-0 strobe that follows closes the cut pair at slot cycle 4, and at 5 and
@@ -156,6 +157,7 @@ task automatic cut_round(input int round, input int extra_cycle, output bit reac
   int retries;
   int cause;
   int mismatches_before;
+  int model_steps;
   int directions[2];
   string strobes;
   string where;
@@ -234,38 +236,38 @@ task automatic cut_round(input int round, input int extra_cycle, output bit reac
   read_status(phase, retries, cause);
   tb_check(cause == int'(CauseSpacing), $sformatf("%s: cause %0d", where, cause));
 
-  // the steps due from the symbols before the cut and from the cut pair itself
+  // The steps due from the symbols before the cut and from the cut pair itself. The
+  // slot of each comes from the first slot start 18 cycles after its pair, so around
+  // the cut it is the model's. Two steps that meet in one slot leave one, and the BACKOFF
+  // and QUIET pairs run no loop, so every step of the window is the model's.
   seen = "";
   directions = '{0, 0};
-  for (longint k = cut_slot - CutStepsBefore; k <= cut_slot; k++) begin
-    slot = k + LoopStepDelay;
-    tb_check(model_step_dir.exists(slot), $sformatf(
-             "%s: the model has no step due from symbol %s, so the case is not met", where,
-             from_cut(k - cut_slot)));
-    if (!model_step_dir.exists(slot)) continue;
-    if (!block_step_dir.exists(slot)) begin
-      tb_error($sformatf("%s: no step in slot %s for symbol %s", where, from_cut(slot - cut_slot),
-                         from_cut(k - cut_slot)));
-      continue;
-    end
-    directions[block_step_dir[slot]]++;
-    seen = {seen, $sformatf(", %s: %0d", from_cut(slot - cut_slot), block_step_dir[slot])};
-    tb_check(block_step_dir[slot] == model_step_dir[slot] &&
-                 block_step_cycle[slot] == int'(DacCycle), $sformatf(
-             "%s: step in slot %s has direction %0d in slot cycle %0d, the model's direction %0d",
-             where, from_cut(slot - cut_slot), block_step_dir[slot], block_step_cycle[slot],
-             model_step_dir[slot]));
-  end
-
-  // the BACKOFF and QUIET pairs run no loop, so no later step is due
-  for (slot = cut_slot + LoopStepDelay + 1; slot <= cut_slot + LoopStepDelay + CutQuietSlots;
-       slot++) begin
-    if (block_step_dir.exists(slot)) begin
+  model_steps = 0;
+  for (slot = cut_slot - CutStepsBefore + LoopStepDelay;
+       slot <= cut_slot + LoopStepDelay + CutQuietSlots; slot++) begin
+    if (model_step_dir.exists(slot)) begin
+      model_steps++;
+      if (!block_step_dir.exists(slot)) begin
+        tb_error($sformatf("%s: no step in slot %s, where the model issues one", where,
+                           from_cut(slot - cut_slot)));
+        continue;
+      end
+      directions[block_step_dir[slot]]++;
       seen = {seen, $sformatf(", %s: %0d", from_cut(slot - cut_slot), block_step_dir[slot])};
-      tb_error($sformatf("%s: a step in slot %s, due from no CONVERGE symbol", where,
+      tb_check(block_step_dir[slot] == model_step_dir[slot] &&
+                   block_step_cycle[slot] == int'(DacCycle), $sformatf(
+               "%s: step in slot %s has direction %0d in slot cycle %0d, the model's direction %0d",
+               where, from_cut(slot - cut_slot), block_step_dir[slot], block_step_cycle[slot],
+               model_step_dir[slot]));
+    end else if (block_step_dir.exists(slot)) begin
+      seen = {seen, $sformatf(", %s: %0d", from_cut(slot - cut_slot), block_step_dir[slot])};
+      tb_error($sformatf("%s: a step in slot %s, where the model issues none", where,
                          from_cut(slot - cut_slot)));
     end
   end
+  tb_check(model_steps >= CutStepsBefore, $sformatf(
+           "%s: the model issues %0d steps from symbols %s to m, so the case is not met", where,
+           model_steps, from_cut(-CutStepsBefore)));
   $display("%s %s %0.1f ppm: %s, steps by slot and direction%s, %0d mismatches", test_name,
            cable_name, ppm, where, seen, mismatches - mismatches_before);
   cut_directions[0] += directions[0];
