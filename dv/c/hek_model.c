@@ -97,6 +97,9 @@ void hek_m_init(struct hek_model *m) {
   }
   m->hooks = hooks;
   hek_m_regs_reset(m);
+  m->lms_ctrl = m->ctrl;
+  m->lms_ec_gear = m->ec_gear;
+  m->lms_resid = m->resid;
   m->phase = PH_IDLE;
   m->cause = CAUSE_NONE;
   m->lfsr = 0xACE1u;
@@ -112,6 +115,7 @@ void hek_m_init(struct hek_model *m) {
   m->mse = HEK_MSE_MAX;
   m->tdr_unsure_until = -1;
   m->coef_write_cycle = -1;
+  hek_m_timing_reset(m);
   hek_m_snapshot(m);
 }
 
@@ -171,6 +175,7 @@ void hek_m_cycle(struct hek_model *m, int adc_strobe, int adc_data, int pcs_symb
 
   /* fixed events of the slot */
   if (m->slot_running) hek_m_slot_events(m, pcs_symbol);
+  hek_m_step_request(m);
 
   if (adc_strobe) strobe(m, adc_data);
 
@@ -193,13 +198,29 @@ void hek_m_cycle(struct hek_model *m, int adc_strobe, int adc_data, int pcs_symb
     hek_m_slot_end_dsp(m);
     m->slot++;
     m->slot_cycle = 0;
+    m->slot_start_cycle = m->cycle + 1;
     m->slot_running = 1;
     hek_m_slot_transition(m);
   } else {
     if (m->slot_running && m->slot_cycle < 15) m->slot_cycle++;
     hek_m_midslot(m);
   }
+
+  /* settings of this cycle, for an EC update cycle in the next */
+  m->lms_ctrl = m->ctrl;
+  m->lms_ec_gear = m->ec_gear;
+  m->lms_resid = m->resid;
+
+  /* a HEK_BACKOFF write loads the LFSR a cycle after it completes */
+  if (m->seed_load) {
+    m->lfsr = m->seed_value;
+    m->seed_load = 0;
+  }
   hek_m_apply_writes(m);
+
+  /* The FFE and DFE update of a new slot reads its freeze bits and gears in
+     that slot, so it follows the writes of the strobe cycle before it. */
+  if (m->pair_closed) hek_m_eq_update(m);
   m->cycle++;
   hek_m_snapshot(m);
 }
@@ -286,6 +307,9 @@ int hek_model_tdr(void) { return (int)the_model()->tdr; }
 int hek_model_ec_defined(void) { return !the_model()->words_undefined; }
 int hek_model_gate_expired(void) { return the_model()->gate_expired; }
 long long hek_model_gate_start(void) { return the_model()->gate_start; }
+long long hek_model_timing_integ(void) { return the_model()->timing_integ; }
+long long hek_model_timing_pacc(void) { return the_model()->timing_pacc; }
+int hek_model_timing_tracking(void) { return the_model()->timing_tracking; }
 int hek_model_tail_gain(int p) { return p == 0 || p == 1 ? the_model()->tail_k[p] : 0; }
 int hek_model_tail_unit(void) { return the_model()->tail_u; }
 int hek_model_tail_state(int p) { return p == 0 || p == 1 ? the_model()->tail_t[p] : 0; }

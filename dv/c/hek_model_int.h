@@ -78,6 +78,11 @@ enum {
 #define HEK_STEP_RING 4
 /* first symbol of the timing loop, counted from m_c */
 #define HEK_TIMING_FIRST 256
+/* symbols in a row with mse below GATE_THR before the loop tracks */
+#define HEK_TIMING_ACQUIRE 1024
+/* cycles from a pair's phase-1 strobe to the start of the slot of its step, at least */
+#define HEK_TIMING_STEP_CYCLES 18
+#define HEK_TIMING_WAIT 4
 #define HEK_ARM_BLOCKS 512
 #define HEK_MEASURE_PAIRS 256
 /* f[FFE_MAIN - 2] of a slave at m_c, -3/32 in Q1.18 */
@@ -152,6 +157,23 @@ struct hek_eq_pending {
   int data_pair;
 };
 
+/* a symbol as the timing loop takes it at its phase-1 strobe */
+struct hek_timing_symbol {
+  long long symbol;
+  long long strobe;
+  int32_t q;
+  int d;
+  uint32_t timing;
+  int slave;
+  int frozen;
+};
+
+/* a loop step that waits for its slot */
+struct hek_timing_step {
+  long long strobe;
+  int dir;
+};
+
 struct hek_model {
   /* configuration registers, as written */
   uint32_t ctrl;
@@ -181,6 +203,12 @@ struct hek_model {
   uint32_t tdr;
   uint32_t events;
 
+  /* EC_FREEZE, the EC gears and CHECK_SHIFT as they were in the cycle before,
+     which is when the EC takes them for an update cycle */
+  uint32_t lms_ctrl;
+  uint32_t lms_ec_gear;
+  uint32_t lms_resid;
+
   /* writes completed in this cycle, applied at its end */
   struct hek_write writes[8];
   int write_count;
@@ -190,6 +218,7 @@ struct hek_model {
   long long slot;
   int slot_running;
   int slot_cycle;
+  long long slot_start_cycle;
   int pair_closed;
   int strobe_phase;
 
@@ -210,7 +239,12 @@ struct hek_model {
   long long command_cycle;
   long long phase_slots;
   uint32_t lfsr;
+  int seed_load;
+  uint32_t seed_value;
   long long backoff_draw;
+  long long backoff_units;
+  long long backoff_unit_slots;
+  int quiet_fresh;
   int latency;
   int role;
   uint32_t pn_attempt_seed;
@@ -228,24 +262,27 @@ struct hek_model {
   long long converge_slot;
   int converged_once;
   int data_due;
-  long long data_due_slot;
   int data_due_expired;
   int loss_due;
-  long long loss_due_slot;
 
-  /* step request */
-  int step_pending;
-  int step_eligible;
-  int step_dir;
+  /* manual step: the write, the request waiting for a slot start, the step armed in a slot */
+  int step_command;
+  int step_command_dir;
+  int step_request;
+  int step_request_dir;
+  int step_armed;
+  int step_armed_dir;
 
   /* timing loop */
   int64_t timing_integ;
   int64_t timing_pacc;
-  int32_t timing_q;
-  int timing_d;
-  int loop_due[HEK_STEP_RING];
-  long long loop_due_slot[HEK_STEP_RING];
-  int loop_due_dir[HEK_STEP_RING];
+  int timing_tracking;
+  long long timing_below;
+  struct hek_timing_symbol timing_ring[HEK_EQ_RING];
+  struct hek_timing_step timing_wait[HEK_TIMING_WAIT];
+  int timing_waiting;
+  long long timing_armed_slot;
+  int timing_armed_dir;
 
   /* transmit */
   int x[HEK_X_RING];
@@ -254,7 +291,6 @@ struct hek_model {
   int32_t dc;
   int64_t dc_acc; /* Q11.20, dc is its upper 20 bits */
   int agc_code;
-  int agc_known;
   long long agc_sum;
   int agc_pairs;
   int agc_block;
@@ -317,6 +353,8 @@ struct hek_model {
   int d_ring[HEK_EQ_RING];
   int32_t err_ring[HEK_EQ_RING];
   int data_ring[HEK_EQ_RING];
+  int32_t mse_ring[HEK_EQ_RING];
+  int window_ring[HEK_EQ_RING]; /* nonzero decisions of the window that ends there, else -1 */
   long long eq_first;
   long long eq_last;
   long long dfe_done;
@@ -340,6 +378,8 @@ struct hek_model {
   int coef_bank;
   int coef_index;
   int coef_slots;
+  int coef_late;
+  int coef_undefined;
   int coef_valid;
   int32_t coef_data;
   uint32_t coef_unsure;
@@ -401,8 +441,11 @@ int hek_m_eq_phase(int phase);
 void hek_m_slot_transition(struct hek_model *m);
 void hek_m_midslot(struct hek_model *m);
 void hek_m_slot_events(struct hek_model *m, int pcs_symbol);
+void hek_m_step_request(struct hek_model *m);
 void hek_m_enter(struct hek_model *m, int phase, int at_slot_start);
-void hek_m_converge_symbol(struct hek_model *m, long long n, int good, int window_end);
+void hek_m_converge_symbol(struct hek_model *m, long long n, int good, int window_end, int32_t mse);
+void hek_m_eq_judge(struct hek_model *m, long long n);
+void hek_m_eq_update(struct hek_model *m);
 
 /* front end and echo canceller (hek_model_front.c) */
 void hek_m_sample(struct hek_model *m, int p, int y);
@@ -420,8 +463,12 @@ void hek_m_eq_leave(struct hek_model *m);
 int32_t hek_m_eq_r(const struct hek_model *m, long long n, int p);
 
 /* timing loop (hek_model_timing.c) */
+void hek_m_timing_reset(struct hek_model *m);
 void hek_m_timing_start(struct hek_model *m);
-void hek_m_timing_symbol(struct hek_model *m, long long n, int32_t q, int d);
+void hek_m_timing_pair(struct hek_model *m, long long n, int32_t q, int d);
+void hek_m_timing_judge(struct hek_model *m, long long n, int32_t mse, uint32_t gate_thr);
+void hek_m_timing_symbol(struct hek_model *m, long long n);
+void hek_m_timing_slot(struct hek_model *m, long long slot, long long start_cycle);
 int hek_m_timing_take(struct hek_model *m, long long slot, int *dir);
 
 /* echo tail (hek_model_tail.c) */
@@ -458,5 +505,6 @@ int hek_m_read(struct hek_model *m, int addr, uint32_t *data, uint32_t *mask);
 void hek_m_snapshot(struct hek_model *m);
 void hek_m_coef_log(struct hek_model *m, int bank, int index, int32_t before);
 void hek_m_coef_cycle(struct hek_model *m);
+void hek_m_coef_converge(struct hek_model *m);
 
 #endif
