@@ -227,16 +227,6 @@ Weaknesses
 - The single-instance testbench's stand-in for a master's probe cannot follow a
   START in DATA or a quick STOP and START in slave mode, so ``retrain_slave`` and
   ``link_all`` drive the far end themselves.
-- An EC_FREEZE or gear write that completes in slot cycle 7 or 8 takes effect one
-  update later than the cycle after the write, because the lane command is built
-  a cycle ahead. ``probe_init`` and ``tail_freeze`` therefore time their
-  EC_FREEZE writes to complete in slot cycle 3.
-- In slave mode with the timing loop running, bursts of manual steps written in
-  slot cycles 8 and 9 of CONVERGE made the model and the block issue their steps
-  in a different order (c1000 at +100 ppm, seed 41, first at cycle 687,233, on the
-  block before the echo tail). Which of the two departs from the specification
-  was not worked out. ``tail_exact`` holds the loop with TIMING_FREEZE during its
-  bursts, so it does not meet the case.
 - The testbench compares the phase-step stream on its directions alone, so a step
   issued a slot early or late passes unless it changes the order of manual and loop
   steps.
