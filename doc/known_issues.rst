@@ -227,9 +227,6 @@ Weaknesses
 - The single-instance testbench's stand-in for a master's probe cannot follow a
   START in DATA or a quick STOP and START in slave mode, so ``retrain_slave`` and
   ``link_all`` drive the far end themselves.
-- In slave mode a pair cut short by an extra strobe reaches the timing loop about
-  four cycles later than usual, so its step could go out one slot late. This comes
-  only after a spacing violation, which ends the attempt, and no test reaches it.
 - The testbench compares the phase-step stream on its directions alone, so a step
   issued a slot early or late passes unless it changes the order of manual and loop
   steps.

@@ -55,7 +55,7 @@ hek_cfg_t cfg;
   hek_energy_t energy;
   hek_dc_seed_t dc_seed;
   hek_ffe_out_t ffe_out;
-  hek_detector_t detector;
+  hek_measure_t measure;
   logic [GearAgeWidth-1:0] eq_age;
   hek_sym_t measure_sign;
   hek_slicer_t slicer;
@@ -78,6 +78,7 @@ hek_cfg_t cfg;
   logic [AgcCodeWidth-1:0] agc_code;
   logic signed [DcWidth-1:0] dc;
   logic [MseWidth-1:0] mse;
+  logic mse_below;
 
   assign phase = ctl.phase;
   assign ec_loaded = ec_status.loaded;
@@ -100,7 +101,8 @@ hek_cfg_t cfg;
       .dac_symbol_o   (dac_symbol_o),
       .pcs_tx_req_o   (pcs_tx_req_o),
       .status_o       (train_status),
-      .events_o       (probe_events)
+      .events_o       (probe_events),
+      .mse_below_o    (mse_below)
   );
 
   hek_rxfront u_rxfront (
@@ -172,7 +174,7 @@ hek_cfg_t cfg;
       .slicer_i      (slicer),
       .coef_req_i    (coef_req),
       .ffe_o         (ffe_out),
-      .detector_o    (detector),
+      .measure_o     (measure),
       .age_o         (eq_age),
       .measure_sign_i(measure_sign),
       .mul_req_i     (mul_req),
@@ -204,7 +206,10 @@ hek_cfg_t cfg;
       .ctl_i         (ctl),
       .cfg_i         (cfg),
       .cmd_i         (cmd),
-      .detector_i    (detector),
+      .slicer_i      (slicer),
+      .age_i         (eq_age),
+      .measure_i     (measure),
+      .mse_below_i   (mse_below),
       .measure_sign_o(measure_sign),
       .pi_step_o     (pi_step_o),
       .pi_dir_o      (pi_dir_o)

@@ -38,6 +38,7 @@ void hek_m_eq_start(struct hek_model *m) {
   m->phase_sum[0] = 0;
   m->phase_sum[1] = 0;
   for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
+  if (m->role == 1 && main_tap >= 2) set_ffe(m, main_tap - 2, HEK_FFE_PRECURSOR);
   for (i = 1; i <= HEK_DFE_TAPS; i++) set_dfe(m, i, 0);
   for (i = 0; i < HEK_EQ_RING; i++) {
     m->r_ring[i][0] = 0;
@@ -90,8 +91,6 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
 
   if (!m->eq_active || n < m->eq_first) return;
 
-  hek_m_timing_symbol(m, n);
-
   for (i = 0; i < HEK_FFE_TAPS; i++) {
     acc += hek_asr(m->ffe[i], 6) * hek_m_eq_r(m, n - i / 2, 1 - (i & 1));
   }
@@ -107,6 +106,7 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   m->data_ring[ring(n)] = tag == PH_DATA;
   m->eq_last = n;
   hek_m_push(m, HEK_S_SLICER, n, q, d, err);
+  hek_m_timing_pair(m, n, q, d);
 
   /* MSE */
   e = hek_sat(hek_asr(err, 4), 11);
@@ -138,13 +138,16 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
   }
 }
 
-/* Symbol n against DATA_THR, LOSS_THR, ACT_MIN and the gate, at slot start n + 3.
-   The specification leaves the cycle in slot n + 2 open, and we take its last
-   one, the strobe cycle whose settings this slot start uses anyway. */
+/* Symbol n against DATA_THR, LOSS_THR, ACT_MIN, the gate and the timing loop's
+   acquisition, at slot start n + 3. The specification leaves the cycle in slot
+   n + 2 open, and we take its last one, the strobe cycle whose settings this
+   slot start uses anyway. */
 void hek_m_eq_judge(struct hek_model *m, long long n) {
   int window_end;
   int data;
   if (!m->eq_active || n < m->eq_first || n > m->eq_last) return;
+  hek_m_timing_judge(m, n, m->mse_ring[ring(n)],
+                     hek_field(m->data_gate, HEK_DATA_GATE_THR_MASK, HEK_DATA_GATE_THR_SHIFT));
   window_end = m->window_ring[ring(n)] >= 0;
   data = m->data_ring[ring(n)];
   if (window_end) {
@@ -174,7 +177,8 @@ static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) 
   if (dfe_on) m->dfe_done = k;
   if (ffe_on && !held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
     int shift = hek_m_gear_shift(m->ffe_gear, gear_age);
-    for (i = 0; i < HEK_FFE_TAPS; i++) {
+    /* the slave's precursor taps stay where m_c put them */
+    for (i = m->role == 1 ? m->main_tap : 0; i < HEK_FFE_TAPS; i++) {
       int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
       int32_t step = (u < 0 ? -u : u) >> shift;
       /* truncated towards zero, as the specification requires */
