@@ -229,7 +229,35 @@ Weaknesses
   ``link_all`` drive the far end themselves.
 - The testbench compares the phase-step stream on its directions alone, so a step
   issued a slot early or late passes unless it changes the order of manual and loop
-  steps.
+  steps. Only ``loop_cut`` and ``loop_cut_late`` compare the slot of every step
+  with the model's.
+- The slave's acquisition with the Mueller-Mueller loop, and the choice of its
+  settings (loop start at 256 symbols, acquisition gain until 1,024 symbols below
+  ``GATE_THR``, fixed tap of -3/32), rest on 128 runs of the double-precision twin
+  (see the specification, Timing recovery). One of them, the tail cable on seed 1
+  at far-end phase 0.75 and -100 ppm, entered DATA 49,554 symbols after m_c, 402
+  past the CONVERGE timeout, so such a slave needs a retry. Against the RTL the
+  suite runs the slave on one channel seed per cable and offset. Half the twin
+  runs entered DATA within 5,300 symbols of m_c, against about 7,300 with the
+  Gardner detector of the previous build.
+- The settings table's gains row holds for the default gains only. With the
+  Mueller-Mueller loop but without its acquisition gain, ``KI_SHIFT`` 11 with
+  ``KP_SHIFT`` 3 or 4 let the phase run away on some twin runs, and other gains
+  were not measured with the acquisition gain. ``FFE_MAIN`` 0 or 1 in slave mode
+  never reached DATA on the 1,000 m cable in the twin, and nothing but the
+  settings table keeps firmware from writing them.
+- Two loop steps meet in one slot only after a slot cut by an extra strobe or
+  after the strobes stop. The specification then issues the earlier symbol's step
+  and drops the other, and drops a step whose slot ends before its cycle 2, so
+  the phase can lose a step in an attempt that the spacing check or strobe loss
+  has already ended.
+- ``hek_timing_tb`` leaves out the cut-slot cases that a comment in it calls
+  unspecified. The specification now gives them a step slot, and ``loop_cut``
+  runs three of them at the top level.
+- With ``TAIL_EN`` clear the assertions of ``hek_ectail`` check its adder on u
+  only, because the product steps then run on the FFE's stale sum. A START
+  taking effect between slots while the strobes have stopped in CORRELATE is
+  covered by reasoning only.
 - The write rules around slot starts and CONVERGE entry are checked on the model
   alone (``make model-test``): HEK_STEP in slot cycles 0 to 2 and 8 and 9,
   HEK_BACKOFF in the three cycles before a slot start, ``UNIT`` changed during
