@@ -137,8 +137,8 @@ task automatic ctrl_write(bit role, bit ec_freeze, int latency, bit timing_freez
 endtask
 
 // The same write timed to complete in slot cycle 3. An EC_FREEZE write that
-// completes in slot cycle 7 or 8 takes effect one update late in the block (a
-// listed known issue), so tests that change EC_FREEZE while the EC adapts use this.
+// completes in slot cycle 7 or 8 first governs the next update cycle but one, so
+// tests that change EC_FREEZE while the EC adapts use this to hit a known update.
 task automatic ctrl_write_early(bit role, bit ec_freeze, int latency, bit timing_freeze = 1'b0);
   logic [31:0] value;
   int saved_gap;

@@ -126,8 +126,7 @@ task automatic test_tail_exact();
   from_slot = slot_now;
   distinct = 0;
   last_read = (loaded_gain[1] << 16) | (loaded_gain[0] & 16'hFFFF);
-  // The timing loop holds during the bursts. With it running, the model and the
-  // block part on the order of manual and loop steps (see the known issues).
+  // the timing loop holds during the bursts
   ctrl_write(1'b1, 1'b0, CornerLatency, 1'b1);
   for (int burst = 0; burst < 6; burst++) begin
     length = rng_range(7, 11);
