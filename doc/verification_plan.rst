@@ -442,7 +442,8 @@ Timing loop
 -----------
 
 These tests are in ``dv/tb/hek_tb_timing.svh``. The slot offset of a loop step
-from the symbol it is due from is the constant ``LoopStepDelay`` there.
+from the symbol it is due from with slots of 9 to 11 cycles (3) is the constant
+``LoopStepDelay`` there.
 
 .. list-table::
    :header-rows: 1
@@ -464,9 +465,10 @@ from the symbol it is due from is the constant ``LoopStepDelay`` there.
        and 6 the extra strobe closes it itself. The channel takes no steps from
        slot m - 2 on, so the other strobes of slots m and m + 1 keep slot cycles
        4 and 9. The attempt must fail with SPACING into one slot of BACKOFF at
-       m + 1 and QUIET at m + 2. The steps due from symbols m - 3 to m must go
-       out in slot cycle 2 of their slots and none may follow, and the slot of
-       every step is compared with the model's as well as its direction
+       m + 1 and QUIET at m + 2. Every slot from m to m + 6 is compared with the
+       model's step stream both ways, slot and direction, and a round counts only
+       with three model steps in that window, so the steps due from the symbols
+       around the cut are checked against the specification's 18-cycle rule
    * - ``loop_cut_late``
      - the same with the extra strobe at slot cycle 7, two cycles before the
        next strobe, a listed known failure
