@@ -94,6 +94,7 @@ module hek_probe_equiv
     logic pcs_tx_req;
     hek_train_status_t status;
     hek_irq_t events;
+    logic mse_below;
   } outputs_t;
 
   outputs_t gold;
@@ -123,6 +124,7 @@ module hek_probe_equiv
       .pcs_tx_req_o(gold.pcs_tx_req),
       .status_o(gold.status),
       .events_o(gold.events),
+      .mse_below_o(gold.mse_below),
       .strobe_phase_q(gold_state.strobe_phase),
       .slot_start_q(gold_state.slot_start),
       .slot_cycle_q(gold_state.slot_cycle),
@@ -183,6 +185,7 @@ module hek_probe_equiv
       .pcs_tx_req_o(gate.pcs_tx_req),
       .status_o(gate.status),
       .events_o(gate.events),
+      .mse_below_o(gate.mse_below),
       .strobe_phase_q(gate_state.strobe_phase),
       .slot_start_q(gate_state.slot_start),
       .slot_cycle_q(gate_state.slot_cycle),
