@@ -191,7 +191,8 @@ module hek_timing
   // the complement and a carry. A decision is nonzero only beyond half the slicer level, so
   // abs(u) stays below 2^19 and u fits the word that holds q[m-1]. That word keeps u for the
   // phase sum and takes q[m] at its end, which the slicer holds until the next symbol at
-  // least nine cycles on.
+  // least nine cycles on. The phase-sum adder is idle in the cycle the symbol arrives, so
+  // it forms u there.
   logic signed [SlicerWidth-1:0] held_q;
   hek_sym_t d_before_q;
   logic signed [SlicerWidth-1:0] late_term;
@@ -199,6 +200,8 @@ module hek_timing
   logic late_carry;
   logic early_carry;
   detector_t detector;
+  pacc_t sum_pacc;
+  sum_t pacc_full;
 
   always_comb begin
     late_term = '0;
@@ -217,9 +220,9 @@ module hek_timing
     end else if (slicer_i.d == -2'sd1) begin
       early_term = held_q;
     end
-    detector = late_term + early_term + DetectorWidth'($signed({1'b0, late_carry}))
-        + DetectorWidth'($signed({1'b0, early_carry}));
   end
+
+  assign detector = detector_t'(pacc_full);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,7 +260,6 @@ module hek_timing
   term_t term;
   term_t sum_term;
   integ_t sum_integ;
-  sum_t pacc_full;
   pacc_t pacc_sum;
 
   assign measure_run = measure_i.valid && !ctl_i.role;
@@ -291,7 +293,13 @@ module hek_timing
     pacc_negative = pacc_q < 0;
     sum_term = run_q ? term : TermWidth'($signed(step_mask ^ {PaccWidth{pacc_negative}}));
     sum_integ = run_q ? integ_q : IntegWidth'($signed({1'b0, pacc_negative}));
-    pacc_full = SumWidth'(pacc_q) + SumWidth'(sum_term) + SumWidth'(sum_integ);
+    sum_pacc = pacc_q;
+    if (!run_q && !adjust_q) begin
+      sum_pacc  = PaccWidth'(late_term);
+      sum_term  = TermWidth'(early_term);
+      sum_integ = IntegWidth'($signed({1'b0, late_carry && early_carry, late_carry != early_carry}));
+    end
+    pacc_full = SumWidth'(sum_pacc) + SumWidth'(sum_term) + SumWidth'(sum_integ);
     if (shifted_over) begin
       pacc_sum = term[TermWidth-1] ? PaccMin : PaccMax;
     end else if (pacc_full > SumWidth'(PaccMax)) begin
@@ -634,7 +642,9 @@ module hek_timing
   `HEK_ASSERT(a_step_in_step_cycle, pi_step_o |-> step_cycle)
   `HEK_ASSERT(a_dir_held, !pi_step_o |=> $stable(pi_dir_o) || pi_step_o)
   `HEK_ASSERT(a_master_fixed, !ctl_i.role |-> !loop_fire)
-  `HEK_ASSERT(a_detector_zero, d_before_q == 2'sd0 && slicer_i.d == 2'sd0 |-> detector == '0)
+  // detector is u only while the phase-sum adder is free
+  `HEK_ASSERT(a_detector_zero, !run_q && !adjust_q && d_before_q == 2'sd0 && slicer_i.d == 2'sd0
+              |-> detector == '0)
   `HEK_ASSERT(a_loop_from_start, loop_run |-> symbols_seen_q >= TimingStartSymbols)
   `HEK_ASSERT(a_one_step_per_slot, pi_step_o |-> slot_steps_q == 0 && !slot_i.slot_start)
   `HEK_ASSERT(a_loop_or_measure, !(loop_run && measure_run))
