@@ -3,12 +3,14 @@
 import re
 import sys
 
-# Probe, its type, and the unit port that carries it. The phase and the load
-# pulse are taken from ports that other units read whole (the status to the
-# registers and the DC seed), because synthesis drops bits of the control word
-# and of the EC status that no unit reads.
+# Probe, its type, and the unit port that carries it. The load pulse is taken from
+# a port that other units read whole (the DC seed), because synthesis drops bits of
+# the EC status that no unit reads. The phase is both in the status to the
+# registers and in the control word, and synthesis can keep a phase bit in only one
+# of the two ports, so each bit is taken from whichever port kept it.
 PROBES = [
     ("train_status", "hek_train_status_t", "hek_probe", "u_probe", "status_o"),
+    ("ctl", "hek_ctl_t", "hek_probe", "u_probe", "ctl_o"),
     ("residual", "hek_resid_t", "hek_rxfront", "u_rxfront", "resid_o"),
     ("eq_in", "hek_rsample_t", "hek_rxfront", "u_rxfront", "eq_o"),
     ("ffe_out", "hek_ffe_out_t", "hek_ffe", "u_ffe", "ffe_o"),
@@ -68,12 +70,14 @@ def main():
     lines += ["  );", ""]
 
     missing = []
+    kept = {}
     for probe, kind, module, instance, port in PROBES:
         ports, body = module_header(text, module)
         form, bits = port_bits(ports, body, port)
         # A port bit that no other unit reads was removed in synthesis. It stays
         # undriven here, so a test that uses it sees z rather than a made-up value.
         lines.append(f"  wire {kind} {probe};")
+        kept[probe] = None if form == "plain" else bits
         if form == "plain":
             lines.append(f"  assign {probe} = u_netlist.{instance}.{port};")
             lines.append(f"  initial if ($bits({kind}) != {bits}) "
@@ -84,10 +88,22 @@ def main():
             missing.append(f"{instance}.{port}: only bits {bits} kept")
         lines.append("")
 
+    # The phase sits in the top bits of both structs. A status bit that synthesis
+    # removed is taken from the control word.
+    status_bits = kept["train_status"]
+    status_mask = (1 << 64) - 1 if status_bits is None else sum(1 << b for b in status_bits)
     lines += [
         "  hek_phase_e phase;",
+        "  logic [$bits(hek_phase_e)-1:0] phase_bits;",
         "  logic ec_loaded;",
-        "  assign phase = train_status.phase;",
+        f"  localparam logic [63:0] StatusKept = 64'h{status_mask:016x};",
+        "  localparam int unsigned StatusPhaseLow = $bits(hek_train_status_t) - $bits(hek_phase_e);",
+        "  localparam int unsigned CtlPhaseLow = $bits(hek_ctl_t) - $bits(hek_phase_e);",
+        "  for (genvar i = 0; i < $bits(hek_phase_e); i++) begin : g_phase",
+        "    assign phase_bits[i] = StatusKept[StatusPhaseLow + i] ? train_status[StatusPhaseLow + i]",
+        "                                                          : ctl[CtlPhaseLow + i];",
+        "  end",
+        "  assign phase = hek_phase_e'(phase_bits);",
         "  assign ec_loaded = dc_seed.valid;",
         "",
         "endmodule",
