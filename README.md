@@ -81,37 +81,41 @@ Each figure was measured in this tree by the make target beside it, with the
 register defaults unless the test sets a field. The cable models are those of
 `dv/tests/cases`. Failing items are in `doc/known_issues.rst`.
 
-This tree is release 1.0. Every feature is built, no test of the suite fails, and
-every target of the requirements is met except the 55 dB after LMS on the open
-line, which is stated with a far end transmitting and the open line has none. That
-item and the weaknesses found so far are listed in `doc/known_issues.rst`, and
-none of them is a known data corruption or hang. `make pnr`, `make eq` and `make
-gls` pass on this tree's RTL.
+Every feature is built, and every target of the requirements is met except the
+55 dB after LMS on the open line, which is stated with a far end transmitting and
+the open line has none. One test added in this tree fails: in `loop_cut_late` an
+extra strobe two cycles before the next one cuts a pair, and the front end loses
+that pair's phase-1 residual. Such a strobe ends the attempt anyway, but how far
+the lost sample reaches was not worked out, so this tree is not called a release
+until the fault is mended. Both items and the weaknesses found so far are listed in
+`doc/known_issues.rst`. `make pnr`, `make eq` and `make gls` pass on this tree's
+RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | 99,165 NAND2 (99.2%), of which the echo tail 5,043 | `make synth` |
-| setup slack at 75 MHz, slow corner, before layout | not negative | +0.37 ns with ideal clocks and wires by fan-out, +2.01 ns by the synthesis estimate | `make synth` |
+| cell area | at most 100,000 NAND2 | 99,826 NAND2 (99.8%), of which the echo tail 5,000 and the timing loop 2,756 | `make synth` |
+| setup slack at 75 MHz, slow corner, before layout | not negative | +0.74 ns with ideal clocks and wires by fan-out, +2.04 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 77.2 (77.4, 77.4), c300_stub 83.6 (82.7, 83.7), short 77.3 (77.2, 77.3), c_tail 64.3 (64.2, 64.3), c1000_open 48.0 (48.0, 48.0) dB with the echo tail; 31.8 dB on c1000_open without it | `make test TEST=probe_init CABLE=... SEED=...` |
 | ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.19 (61.15, 61.04), c300_stub 61.51 (61.38, 61.19), short 57.06 (57.78, 57.56), c_tail 57.05 (56.64, 56.42) dB with the tail, at most 0.04 dB below the same line without it; c1000_open has no far end, 47.91 (48.19, 47.13) dB with the line silent, listed | `make test TEST=probe_init CABLE=... SEED=...` |
 | initial ERLE with a 0.37 LSB offset and an echo 20 dB below full scale | at least 45 dB | 73.3 dB | `make test TEST=dc_fraction CABLE=c1000 SEED=23` |
-| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 7,382, 30.1 dB (27.4 dB over the first 2,000 DATA symbols), 0 errors in 200,079 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
-| slave mode, c1000 -100 ppm | as above | DATA after 7,826, 30.1 dB (24.6 dB over the first 2,000), 0 errors in 200,092 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
-| slave mode, c300_stub +100 ppm | as above | DATA after 5,829, 34.4 dB (26.5 dB over the first 2,000), 0 errors in 200,060 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 6,323, SNR 34.6 dB (master 35.0 dB), over the first 2,000 DATA symbols 27.8 dB (master 31.2 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
-| two blocks, short -100 ppm | as above | slave DATA after 6,033, SNR 36.6 dB (master 35.0 dB), over the first 2,000 DATA symbols 26.1 dB (master 26.2 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
-| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 9,732 and 8,109, SNR 30.5 and 30.2 dB (master 33.6 and 33.8 dB, DATA 59,915 and 61,252 symbols after its own probe), over the first 2,000 DATA symbols 24.5 and 24.1 dB (master 25.1 and 25.5 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
-| master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable, SNR 22 dB at both ends over the first 2,000 DATA symbols and over the run | 40 of 40 points at 0 ppm and 16 of 16 on c1000 at +100 and -100 ppm; lowest figure over the first 2,000 DATA symbols 24.2 dB at the master and 26.5 dB at the slave; no gate ran out | `make test` (lines `sweep2_0` to `sweep2_7`) |
+| slave mode, c1000 +100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors in 200,000 symbols | DATA after 7,301, 30.1 dB (29.3 dB over the first 2,000 DATA symbols), 0 errors in 200,061 | `make test TEST=link CABLE=c1000 PPM=+100 SEED=3` |
+| slave mode, c1000 -100 ppm | as above | DATA after 7,301, 30.4 dB (28.1 dB over the first 2,000), 0 errors in 200,056 | `make test TEST=link CABLE=c1000 PPM=-100 SEED=3` |
+| slave mode, c300_stub +100 ppm | as above | DATA after 6,881, 31.8 dB (28.4 dB over the first 2,000), 0 errors in 200,061 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 6,722, SNR 32.1 dB (master 35.5 dB), over the first 2,000 DATA symbols 28.6 dB (master 27.3 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
+| two blocks, short -100 ppm | as above | slave DATA after 7,334, SNR 31.1 dB (master 36.7 dB), over the first 2,000 DATA symbols 25.3 dB (master 27.7 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
+| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 8,518 and 13,604, SNR 30.4 and 30.5 dB (master 34.4 and 33.1 dB, DATA 51,677 and 74,485 symbols after its own probe), over the first 2,000 DATA symbols 27.1 and 26.5 dB (master 31.2 and 25.1 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
+| master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable, SNR 22 dB at both ends over the first 2,000 DATA symbols and over the run | 40 of 40 points at 0 ppm and 16 of 16 on c1000 at +100 and -100 ppm; lowest figure over the first 2,000 DATA symbols 25.0 dB at the master and 26.0 dB at the slave; no gate ran out | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | RTL line and branch coverage over both testbenches (every single-instance line, the start orders, `link2` on c1000 at +100 ppm and `gate_bound_max`) | at least 90% each | 98.4% of lines (1,097 of 1,115), 94.4% of branches (640 of 678), every one of the 64 plan cover points hit | `make coverage` |
 | planted test bugs | every one killed, proved equivalent or waived with a reason (at most two) | 30 of 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| test suite | every line passes | 132 of 132 | `make test` |
+| test suite | every line passes | 141 of 142, and the one that fails (`loop_cut_late`) is a listed known failure | `make test` |
 | formal proofs | every one passes | 17 of 17 tasks, and the bound properties hold in the simulated run | `make formal` |
-| layout of the whole design (37,572 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 48,284 cells, 803,650 um2, 61.6% of a 1,390,140 um2 die | `make pnr` |
-| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +3.24 ns slow, +4.35 ns fast | `make pnr` |
-| hold slack after layout | not negative at the slow and fast corners | +0.14 ns slow, +0.09 ns fast | `make pnr` |
-| hold buffers in the layout | no target, reported | 5,873 cells, 43,634 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 on the design before the echo tail when the 0.2 ns of setup also applied to hold) | `make pnr` |
-| routed netlist against the RTL | equivalent | equivalent, proved in two steps that meet at the synthesized netlist: that netlist against the RTL (103 s), then the routed netlist against it register by register (5 s) | `make eq` |
+| layout of the whole design (37,640 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 48,075 cells, 808,433 um2, 61.5% of a 1,399,160 um2 die | `make pnr` |
+| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +2.49 ns slow, +3.52 ns fast | `make pnr` |
+| hold slack after layout | not negative at the slow and fast corners | +0.22 ns slow, +0.08 ns fast | `make pnr` |
+| APB paths from input to output ports after layout, with a third of the cycle outside the block on each side | not negative at the slow and fast corners | setup +2.49 ns slow and +3.52 ns fast (`paddr_i[3]` to `prdata_o[4]`), hold +0.71 ns and +0.27 ns (`pwrite_i` to `prdata_o[23]`) | `make pnr` |
+| hold buffers in the layout | no target, reported | 5,999 cells, 44,970 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 on the design before the echo tail when the 0.2 ns of setup also applied to hold) | `make pnr` |
+| routed netlist against the RTL | equivalent | equivalent, proved in two steps that meet at the synthesized netlist: that netlist against the RTL (26 s), then the routed netlist against it register by register (1 s) | `make eq` |
 | synthesized netlist from X through reset | every output known | 0 errors in 22,019 cycles | `make gls` |
 | synthesized netlist, one top-level test | passes | `reset_apb` (c_noecho, seed 1) passed | `make gls` |
 
