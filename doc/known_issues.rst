@@ -64,9 +64,10 @@ Limits of the verification
        under an assumption on the block results of ``hek_rxfront`` (at most one a
        slot, and the next within 64 slots), which is checked in simulation only.
    * - gate-level tests beyond reset
-     - Synthesis drops the slicer fields q, d and data from hek_dfe's port because no
-       unit reads them, so the testbench's slicer stream cannot be compared on the
-       netlist and only ``reset_apb`` and ``retries`` run on it.
+     - Synthesis drops the slicer's data bit and the low 13 bits of err from
+       hek_dfe's port because no unit reads them, so the testbench's slicer stream
+       cannot be compared on the netlist and only ``reset_apb`` and ``retries`` run
+       on it.
 
 Weaknesses
 ----------
@@ -76,21 +77,21 @@ Weaknesses
   independent reading. The top-level tests and the reference model are, and so is
   the echo tail's testbench, which was written from the specification and its
   neighbours' port timing without the unit's body.
-- The cell area is 99.2% of the limit by ``make synth`` (99,165 NAND2), against the
-  plan's estimate of about 87.6%, and past 99,000. The echo tail (``hek_ectail``,
-  5,043 NAND2) took about twice its budget of about 2,500. Savings in the lanes
-  (the load pass doubles the head and adds twice the load constant, 727 NAND2)
-  and in the tail's own gain step first kept the total at 98,862. The two more
-  bits of k_p and the fifth bit of ``TAIL_STEP`` then brought it to 99,165, with
-  245 NAND2 more in the tail and 58 in the other units, whose RTL did not change.
-  The margin to the limit is 835 NAND2. The same logic written with a separate
-  saturation arm for the loaded gain synthesized to 99,665, so the total can move
-  by several hundred NAND2 with RTL edits that leave the logic alone. No savings
-  in other units have been landed yet to bring the total back under 99,000.
+- The cell area is 99.8% of the limit by ``make synth`` (99,826 NAND2), against the
+  plan's estimate of about 87.6%, so the margin is 174 NAND2. The echo tail
+  (``hek_ectail``, 5,000 NAND2) took about twice its budget of about 2,500. The
+  Mueller-Mueller loop brought ``hek_timing`` from about 2,000 to 2,756 NAND2 and
+  ``hek_ffe`` down by about 160 (the Gardner product on its multiplier went). In
+  the timing loop the shift of u by the gain costs about 500, the queue of the
+  pairs' cycle ages about 200 and the queue of their settings about 210, which
+  the exactness of the step rule and of the settings after a cut slot needs.
+  Synthesis results move by a few hundred NAND2 with RTL edits that leave the
+  logic alone, so a small change elsewhere can take the total past the limit. No
+  savings outside the timing loop have been looked for in this tree.
 - Synthesis aims at 85% of the period. At the full period it gives spare time back
   for area until its own layout estimate is just met, and the slack with ideal
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
-- With ideal clocks the slack of ``make synth`` is +0.37 ns. The thinnest paths in
+- With ideal clocks the slack of ``make synth`` is +0.74 ns. The thinnest paths in
   earlier runs were the load constant in ``hek_ecctl`` (from the phase select
   through the ten-term sum into ``load_q``), which measured +0.24 to +0.77 ns
   over several runs, and the DFE's MSE (+0.11 to +0.82 ns), against about +1.3 ns
@@ -98,7 +99,7 @@ Weaknesses
   ``GATE_THR`` first sat in ``hek_dfe`` beside the estimate, and the MSE path then
   had -0.11 ns, so the compare sits in ``hek_probe``. These paths are the next
   ones to restructure.
-- The layout carries 5,834 hold buffers (43,299 um2, ``make pnr``), and 4,415 of
+- The layout carries 5,999 hold buffers (44,970 um2, ``make pnr``), and 4,514 of
   them sit on the word-to-word shifts of the lane banks, flop to flop with no
   logic between. Such a path would pass without its buffer. Taking the buffer's
   delay off the routed timing of 294 of these paths left 0.02 to 0.10 ns of hold
