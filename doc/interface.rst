@@ -1408,7 +1408,9 @@ begins at slot 2,562 with ``GATE_EXPIRED`` set.
 
 The mse is in r^2 units and the slicer level is 512, so a threshold t stands for a
 slicer SNR of 10 log10((2/3) * 512^2 / t) dB, and 22 dB is an mse of 1,103. The
-default ``GATE_THR`` of 439 is 26.0 dB. It sits well above 22 dB because the mse is
+default ``GATE_THR`` of 439 is 26.0 dB, and a slave's timing loop ends its
+acquisition on the same threshold (see Timing recovery). It sits well above 22 dB
+because the mse is
 a 64-symbol average that scatters by about 0.5 dB about the true figure, and
 because the fixed-point equalizer settles a few dB below the double-precision one.
 In the master-mode phase sweep of the double-precision twin (``make twin-master``)
