@@ -1410,9 +1410,8 @@ The mse is in r^2 units and the slicer level is 512, so a threshold t stands for
 slicer SNR of 10 log10((2/3) * 512^2 / t) dB, and 22 dB is an mse of 1,103. The
 default ``GATE_THR`` of 439 is 26.0 dB, and a slave's timing loop ends its
 acquisition on the same threshold (see Timing recovery). It sits well above 22 dB
-because the mse is
-a 64-symbol average that scatters by about 0.5 dB about the true figure, and
-because the fixed-point equalizer settles a few dB below the double-precision one.
+because the mse is a 64-symbol average that scatters by about 0.5 dB about the
+true figure, and because the fixed-point equalizer settles a few dB below the double-precision one.
 In the master-mode phase sweep of the double-precision twin (``make twin-master``)
 every master passed it within 11,165 symbols of m0, against the default bound of
 128 windows (32,768 symbols), and had at least 24.9 dB of slicer SNR over its first
