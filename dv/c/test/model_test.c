@@ -1634,16 +1634,16 @@ static void test_timing_loop(int role) {
      GATE_THR is written at m_c + 4400, so symbols m_c + 4398 to m_c + 5421 are
      the 1,024 below it, through the freeze, and the loop tracks from m_c + 5422. */
   static const struct loop_setting plan[] = {
-      {0, 0x0205u, 0, 0.09375, GATE_NEVER},    /* KP above KI, no precursor left at the slicer */
-      {1100, 0x0D03u, 0, 0.3, GATE_NEVER},     /* reset gains, precursor above 3/32 */
-      {2600, 0x0205u, 0, 0.3, GATE_NEVER},     /* KP above KI again, integ and pacc saturate */
-      {4400, 0x0205u, 0, 0.3, GATE_ALWAYS},    /* the count begins */
-      {4900, 0x0205u, 1, 0.3, GATE_ALWAYS},    /* loop frozen, the count goes on */
-      {5100, 0x0602u, 0, -0.1, GATE_ALWAYS},   /* KI above KP, precursor below 3/32 */
+      {0, 0x0205u, 0, 0.09375, GATE_NEVER, 0},    /* KP above KI, no precursor left at the slicer */
+      {1100, 0x0D03u, 0, 0.3, GATE_NEVER, 0},     /* reset gains, precursor above 3/32 */
+      {2600, 0x0205u, 0, 0.3, GATE_NEVER, 0},     /* KP above KI again, integ and pacc saturate */
+      {4400, 0x0205u, 0, 0.3, GATE_ALWAYS, 0},    /* the count begins */
+      {4900, 0x0205u, 1, 0.3, GATE_ALWAYS, 0},    /* loop frozen, the count goes on */
+      {5100, 0x0602u, 0, -0.1, GATE_ALWAYS, 0},   /* KI above KP, precursor below 3/32 */
       {6000, 0x0205u, 0, -0.1, GATE_NEVER, 1}, /* tracking at gain 0, whatever the mse and CTRL.ROLE */
-      {6400, 0x0D03u, 0, 0.09375, GATE_NEVER}, /* reset gains while tracking */
+      {6400, 0x0D03u, 0, 0.09375, GATE_NEVER, 0}, /* reset gains while tracking */
   };
-  static const struct loop_setting retrain[] = {{0, 0x0602u, 0, 0.0, GATE_ALWAYS}};
+  static const struct loop_setting retrain[] = {{0, 0x0602u, 0, 0.0, GATE_ALWAYS, 0}};
   const int plans = (int)(sizeof(plan) / sizeof(plan[0]));
   const struct eq_setup setup = {
       .role = role, .main_tap = 2, .open_check = 1, .agc = 0x012C4010u, .timing = plan[0].timing};
