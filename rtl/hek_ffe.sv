@@ -317,7 +317,7 @@ module hek_ffe
   // Taps ahead of the main tap take no update in slave mode, and f[M-2] starts at -3/32.
   // Otherwise the FFE could zero the first precursor at any sampling phase, and the
   // timing loop, which locks where that precursor is zero, would lose its hold.
-  assign precursor_tap = main_tap_q - TapIndexWidth'(PrecursorLag);
+  assign precursor_tap   = main_tap_q - TapIndexWidth'(PrecursorLag);
   assign precursor_start = slave_q && main_tap_q >= TapIndexWidth'(PrecursorLag);
 
   always_comb begin
@@ -408,14 +408,14 @@ module hek_ffe
   logic signed [PairWidth-1:0] product_q;
 
   always_comb begin
-    coef[0] = $signed(head_word[0][FfeWordWidth-1-:FfeCoefWidth]);
-    coef[1] = $signed(head_word[1][FfeWordWidth-1-:FfeCoefWidth]);
+    coef[0]   = $signed(head_word[0][FfeWordWidth-1-:FfeCoefWidth]);
+    coef[1]   = $signed(head_word[1][FfeWordWidth-1-:FfeCoefWidth]);
     factor[0] = multiply_sample[0];
     factor[1] = multiply_sample[1];
     // the echo tail's loan, only ever outside CONVERGE and DATA
     if (mul_req_i.valid) begin
-      coef[0] = mul_req_i.a0;
-      coef[1] = mul_req_i.a1;
+      coef[0]   = mul_req_i.a0;
+      coef[1]   = mul_req_i.a1;
       factor[0] = mul_req_i.b0;
       factor[1] = mul_req_i.b1;
     end

@@ -7,22 +7,22 @@
 module hek_timing
   import hek_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  hek_slot_t                        slot_i,
-    input  hek_ctl_t                         ctl_i,
-    input  hek_cfg_t                         cfg_i,
-    input  hek_cmd_t                         cmd_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  hek_slot_t                       slot_i,
+    input  hek_ctl_t                        ctl_i,
+    input  hek_cfg_t                        cfg_i,
+    input  hek_cmd_t                        cmd_i,
     // the loop reads q, d and their valid
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hek_slicer_t                      slicer_i,
+    input  hek_slicer_t                     slicer_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [GearAgeWidth-1:0] age_i,
-    input  hek_measure_t                     measure_i,
-    input  logic                             mse_below_i,
-    output hek_sym_t                         measure_sign_o,
-    output logic                             pi_step_o,
-    output logic                             pi_dir_o
+    input  hek_measure_t                    measure_i,
+    input  logic                            mse_below_i,
+    output hek_sym_t                        measure_sign_o,
+    output logic                            pi_step_o,
+    output logic                            pi_dir_o
 );
 
   `include "hek_assert.svh"
@@ -118,7 +118,7 @@ module hek_timing
   // Each queued pair counts the cycles since its phase-1 strobe, up to AgeMax, for the
   // slot of its step.
   logic [AgeWidth-1:0] age_queue_q[QueueDepth];
-  logic [AgeWidth-1:0] age_moved[QueueDepth];
+  logic [AgeWidth-1:0] age_moved  [QueueDepth];
   logic [AgeWidth-1:0] pair_age;
 
   always_comb begin
@@ -204,7 +204,7 @@ module hek_timing
   sum_t pacc_full;
 
   always_comb begin
-    late_term = '0;
+    late_term  = '0;
     late_carry = 1'b0;
     if (d_before_q == 2'sd1) begin
       late_term = slicer_i.q;
@@ -212,7 +212,7 @@ module hek_timing
       late_term  = ~slicer_i.q;
       late_carry = 1'b1;
     end
-    early_term = '0;
+    early_term  = '0;
     early_carry = 1'b0;
     if (slicer_i.d == 2'sd1) begin
       early_term  = ~held_q;
@@ -295,9 +295,10 @@ module hek_timing
     sum_integ = run_q ? integ_q : IntegWidth'($signed({1'b0, pacc_negative}));
     sum_pacc = pacc_q;
     if (!run_q && !adjust_q) begin
-      sum_pacc  = PaccWidth'(late_term);
-      sum_term  = TermWidth'(early_term);
-      sum_integ = IntegWidth'($signed({1'b0, late_carry && early_carry, late_carry != early_carry}));
+      sum_pacc = PaccWidth'(late_term);
+      sum_term = TermWidth'(early_term);
+      sum_integ =
+          IntegWidth'($signed({1'b0, late_carry && early_carry, late_carry != early_carry}));
     end
     pacc_full = SumWidth'(sum_pacc) + SumWidth'(sum_term) + SumWidth'(sum_integ);
     if (shifted_over) begin
@@ -466,7 +467,7 @@ module hek_timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       symbols_seen_q <= 0;
-      slot_steps_q <= 0;
+      slot_steps_q   <= 0;
     end else begin
       if (ctl_i.converge_start) begin
         symbols_seen_q <= 0;
@@ -629,9 +630,15 @@ module hek_timing
   pacc_t threshold;
 
   assign detector_exact = (SlicerWidth + 2)'(late_term) + (SlicerWidth + 2)'(early_term)
-      + (SlicerWidth + 2)'($signed({1'b0, late_carry})) + (SlicerWidth + 2)'($signed({1'b0, early_carry}));
+      + (SlicerWidth + 2)'($signed(
+      {1'b0, late_carry}
+  )) + (SlicerWidth + 2)'($signed(
+      {1'b0, early_carry}
+  ));
   assign integ_exact = (IntegWidth + 2)'(integ_q) + (IntegWidth + 2)'(integ_term)
-      + (IntegWidth + 2)'($signed({1'b0, measure_run && measure_i.carry}));
+      + (IntegWidth + 2)'($signed(
+      {1'b0, measure_run && measure_i.carry}
+  ));
   assign pacc_exact = (ShiftedWidth + 2)'(pacc_q) + (ShiftedWidth + 2)'(shifted)
       + (ShiftedWidth + 2)'(integ_q);
   assign threshold = $signed(PaccWidth'(1'b1) << step_exp);
@@ -643,8 +650,8 @@ module hek_timing
   `HEK_ASSERT(a_dir_held, !pi_step_o |=> $stable(pi_dir_o) || pi_step_o)
   `HEK_ASSERT(a_master_fixed, !ctl_i.role |-> !loop_fire)
   // detector is u only while the phase-sum adder is free
-  `HEK_ASSERT(a_detector_zero, !run_q && !adjust_q && d_before_q == 2'sd0 && slicer_i.d == 2'sd0
-              |-> detector == '0)
+  `HEK_ASSERT(a_detector_zero,
+              !run_q && !adjust_q && d_before_q == 2'sd0 && slicer_i.d == 2'sd0 |-> detector == '0)
   `HEK_ASSERT(a_loop_from_start, loop_run |-> symbols_seen_q >= TimingStartSymbols)
   `HEK_ASSERT(a_one_step_per_slot, pi_step_o |-> slot_steps_q == 0 && !slot_i.slot_start)
   `HEK_ASSERT(a_loop_or_measure, !(loop_run && measure_run))
@@ -656,21 +663,23 @@ module hek_timing
   `HEK_ASSERT(a_queue_room, pair_end |-> queued_left < 2'(QueueDepth))
   `HEK_ASSERT(a_queue_empty_at_start, ctl_i.converge_start |-> queued_q == '0)
   // the slot of each loop step, and the acquisition state and gain
-  `HEK_ASSERT(a_loop_step_rule, step_cycle && !armed_q |->
-              pi_step_o == expect_q && (!pi_step_o || pi_dir_o == expect_dir_q))
+  `HEK_ASSERT(
+      a_loop_step_rule,
+      step_cycle && !armed_q |-> pi_step_o == expect_q && (!pi_step_o || pi_dir_o == expect_dir_q))
   `HEK_ASSERT(a_loop_step_in_time, !late_q && !overflow_q)
   `HEK_ASSERT(a_pair_age_at_step, loop_fire |-> pair_age >= AgeFirstStep)
   `HEK_ASSERT(a_young_alone, young_q |-> !loop_fire)
   `HEK_ASSERT(a_tracks_after_acquire, tracking == acquired_q)
   `HEK_ASSERT(a_gain_while_acquiring, run_q && !tracking |-> loop_gain == symbol_cfg.ki_shift)
   `HEK_ASSERT(a_gain_while_tracking, run_q && tracking |-> loop_gain == symbol_cfg.gain)
-  `HEK_ASSERT(a_integ_saturates, !(loop_run || measure_run) || (integ_exact > (IntegWidth + 2)'(IntegMax)
-              ? integ_d == IntegMax : integ_exact < (IntegWidth + 2)'(IntegMin)
-              ? integ_d == IntegMin : (IntegWidth + 2)'(integ_d) == integ_exact))
-  `HEK_ASSERT(a_pacc_clip_exact, !run_q || (pacc_exact > (ShiftedWidth + 2)'(PaccMax) ? pacc_sum == PaccMax
-              : pacc_exact < (ShiftedWidth + 2)'(PaccMin) ? pacc_sum == PaccMin
-              : (ShiftedWidth + 2)'(pacc_sum) == pacc_exact))
-  `HEK_ASSERT(a_step_taken_off, loop_fire |-> pacc_sum == pacc_q - (loop_later ? threshold : -threshold))
+  `HEK_ASSERT(
+      a_integ_saturates,
+      !(loop_run || measure_run) || (integ_exact > (IntegWidth + 2)'(IntegMax) ? integ_d == IntegMax : integ_exact < (IntegWidth + 2)'(IntegMin) ? integ_d == IntegMin : (IntegWidth + 2)'(integ_d) == integ_exact))
+  `HEK_ASSERT(
+      a_pacc_clip_exact,
+      !run_q || (pacc_exact > (ShiftedWidth + 2)'(PaccMax) ? pacc_sum == PaccMax : pacc_exact < (ShiftedWidth + 2)'(PaccMin) ? pacc_sum == PaccMin : (ShiftedWidth + 2)'(pacc_sum) == pacc_exact))
+  `HEK_ASSERT(a_step_taken_off,
+              loop_fire |-> pacc_sum == pacc_q - (loop_later ? threshold : -threshold))
   `HEK_ASSERT(a_step_later, !adjust_q || loop_later == (pacc_q >= threshold))
   `HEK_ASSERT(a_step_earlier, !adjust_q || loop_earlier == (pacc_q <= -threshold))
   `HEK_COVER(c_loop_step, pi_step_o && !armed_q)
