@@ -271,13 +271,6 @@ Weaknesses
 - No test makes two 9-cycle slots in a row. A slot is 9 cycles long when a phase
   step moves a strobe across a clock edge, which a step of 1/64 symbol does once
   in six or seven steps, and at most one step is issued per slot.
-- A CI run took 36.3 minutes on eight cores (``.ci/run`` on a clean clone of this
-  tree), over the half hour aimed at. Another job's synthesis and equivalence
-  runs shared the machine for its first 30 minutes, so this is not an idle
-  figure. The proofs ran alone first (89 s), then the suite (24.7 minutes),
-  coverage (28.5) and the unit tests with the mutants (33.9) side by side, so the
-  mutant stage is now the longest. Each run writes its stage times to
-  ``build/ci/times.txt``.
 - Two surviving mutants are waived, not proved: M05 and M11 change reset values
   that are overwritten before they are read, but the k-induction proofs did not
   finish.

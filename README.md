@@ -106,7 +106,7 @@ RTL.
 | two blocks, short -100 ppm | as above | slave DATA after 7,334, SNR 31.1 dB (master 36.7 dB), over the first 2,000 DATA symbols 25.3 dB (master 27.7 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
 | two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 8,518 and 13,604, SNR 30.4 and 30.5 dB (master 34.4 and 33.1 dB, DATA 51,677 and 74,485 symbols after its own probe), over the first 2,000 DATA symbols 27.1 and 26.5 dB (master 31.2 and 25.1 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable, SNR 22 dB at both ends over the first 2,000 DATA symbols and over the run | 40 of 40 points at 0 ppm and 16 of 16 on c1000 at +100 and -100 ppm; lowest figure over the first 2,000 DATA symbols 25.0 dB at the master and 26.0 dB at the slave; no gate ran out | `make test` (lines `sweep2_0` to `sweep2_7`) |
-| RTL line and branch coverage over both testbenches (every single-instance line, the start orders, `link2` on c1000 at +100 ppm and `gate_bound_max`) | at least 90% each | 98.4% of lines (1,097 of 1,115), 94.4% of branches (640 of 678), every one of the 64 plan cover points hit | `make coverage` |
+| RTL line and branch coverage over both testbenches (every single-instance line, the start orders, `link2` on c1000 at +100 ppm and `gate_bound_max`) | at least 90% each | 97.9% of lines (1,121 of 1,145), 94.4% of branches (691 of 732), every one of the 64 plan cover points hit | `make coverage` |
 | planted test bugs | every one killed, proved equivalent or waived with a reason (at most two) | 30 of 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | test suite | every line passes | 141 of 142, and the one that fails (`loop_cut_late`) is a listed known failure | `make test` |
 | formal proofs | every one passes | 17 of 17 tasks, and the bound properties hold in the simulated run | `make formal` |
