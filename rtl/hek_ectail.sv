@@ -714,9 +714,15 @@ module hek_ectail
   `HEK_ASSERT(a_gain_step0, sigma_q[0][1] |-> gain_step_exact[0])
   `HEK_ASSERT(a_gain_step1, sigma_q[1][1] |-> gain_step_exact[1])
   // from the product on t_p is a 28-bit value in its 32-bit register
-  `HEK_ASSERT(a_state_range, live && (tail_en_q || attempt_running) |-> $signed
-                             (wide_q[0][TailSumWidth-1:TailStateWidth-1]) inside {-1, 0} && $signed
-                             (wide_q[1][TailSumWidth-1:TailStateWidth-1]) inside {-1, 0})
+`ifndef SYNTHESIS
+  logic signed [TailSumWidth-TailStateWidth:0] state_top[2];
+  logic state_fits;
+
+  assign state_top[0] = $signed(wide_q[0][TailSumWidth-1:TailStateWidth-1]);
+  assign state_top[1] = $signed(wide_q[1][TailSumWidth-1:TailStateWidth-1]);
+  assign state_fits   = state_top[0] inside {-1, 0} && state_top[1] inside {-1, 0};
+`endif
+  `HEK_ASSERT(a_state_range, live && (tail_en_q || attempt_running) |-> state_fits)
   `HEK_ASSERT_KNOWN(a_loan_known, mul_req_o.valid)
   `HEK_ASSERT_KNOWN(a_gain_known, gain_o)
   `HEK_ASSERT_KNOWN(a_start_known, live && (tail_en_q || attempt_running) ? start_o : '0)
