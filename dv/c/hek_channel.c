@@ -79,6 +79,7 @@ static struct {
   double last_far;
   double last_offset;
   double last_noise;
+  double last_far_phase;
   int held_data;
 } chan;
 
@@ -277,6 +278,7 @@ int hek_chan_init(const char *table_path, int seed) {
   chan.next_instant = TICKS_PER_CYCLE / 2;
   chan.instant_index = 0;
   chan.last_instant = -1;
+  chan.last_far_phase = -1.0;
   chan.far_next_time = 0.0;
   chan.far_next_index = 0;
   chan.loaded = 1;
@@ -430,6 +432,11 @@ static int take_sample(void) {
   }
 
   far_launch_until((double)time);
+  if (chan.far_next_index > 0) {
+    const struct launch *latest = &chan.far_launches[(chan.far_next_index - 1) % FAR_RING];
+    double position = ((double)time - latest->time) * (1.0 + chan.ppm * 1e-6) / TICKS_PER_SYMBOL;
+    chan.last_far_phase = position - floor(position);
+  }
   chan.last_echo = echo_at(time);
   chan.last_far = far_at((double)time);
   chan.last_offset = chan.adc_offset;
@@ -506,6 +513,8 @@ double hek_chan_offset(void) { return chan.last_offset; }
 
 double hek_chan_noise(void) { return chan.last_noise; }
 
+double hek_chan_far_phase(void) { return chan.last_far_phase; }
+
 int hek_chan_far_symbol(long long k) {
   if (k < 0) {
     return 0;
@@ -542,4 +551,17 @@ double hek_chan_far_peak(void) {
     peak = fmax(peak, fabs(chan.far[i]));
   }
   return chan.far_gain * peak;
+}
+
+double hek_chan_far_peak_delay(void) {
+  long best = 0;
+  if (!chan.loaded) {
+    return 0.0;
+  }
+  for (long i = 1; i < chan.far_length; i++) {
+    if (fabs(chan.far[i]) > fabs(chan.far[best])) {
+      best = i;
+    }
+  }
+  return (double)best / STEPS_PER_SYMBOL;
 }

@@ -95,6 +95,12 @@ double hek_chan_far(void);
 double hek_chan_offset(void);
 double hek_chan_noise(void);
 
+/* Sampling phase of the far end's signal at that sample, in symbols from 0 to
+   1: how long after the far end's most recent launch the sample instant falls,
+   in symbols of the far end. It counts launches while the far end is silent
+   too. -1 before the first sample. */
+double hek_chan_far_phase(void);
+
 /* far-end symbol k as sent (0 while silent or for k < 0), or 2 when k is not
    launched yet or lies more than 2^20 symbols back */
 int hek_chan_far_symbol(long long k);
@@ -114,6 +120,10 @@ double hek_chan_echo_tap(int k, int latency);
 /* largest magnitude of the far-end response with far_gain_db applied, 0 for
    a line with no far end (c1000_open) */
 double hek_chan_far_peak(void);
+
+/* delay from a far-end launch to the largest magnitude of its response, in
+   symbols on the table's T/64 grid */
+double hek_chan_far_peak_delay(void);
 
 /* dac_strobe with the code 2'b10, counted since init */
 int hek_chan_bad_symbols(void);

@@ -22,6 +22,7 @@ package hek_tb_pkg;
   import "DPI-C" function real hek_chan_far();
   import "DPI-C" function real hek_chan_offset();
   import "DPI-C" function real hek_chan_noise();
+  import "DPI-C" function real hek_chan_far_phase();
   import "DPI-C" function int hek_chan_far_symbol(input longint k);
   import "DPI-C" function int hek_chan_pi_steps();
   import "DPI-C" function real hek_chan_echo_tap(
@@ -29,6 +30,7 @@ package hek_tb_pkg;
     input int latency
   );
   import "DPI-C" function real hek_chan_far_peak();
+  import "DPI-C" function real hek_chan_far_peak_delay();
 
   // reference model
   import "DPI-C" function void hek_model_select(input int which);

@@ -116,8 +116,14 @@ int resid_phase_errors;
 // decide which T/2 phase carries the far end's main tap (see cable_ffe_main).
 localparam real FarLeadSymbols = 0.05;
 bit far_align_pending;
+real far_lead = FarLeadSymbols;
 real far_phase_now;
 longint chan_instants;
+
+// the channel's far-end phase at the latest phase-0 sample the block took, and its pair
+real present_far_phase;
+real phase0_far_phase;
+longint phase0_pair = -1;
 
 // A test may keep the block's phase steps from the channel for a while, so
 // that the strobes hold their spacing; the steps still count at the port.
@@ -362,6 +368,10 @@ function automatic void capture_strobe();
   sample.pushed = present_pushed;
   sample.push = present_push;
   sample_q.push_back(sample);
+  if (strobe_phase == 0) begin
+    phase0_far_phase = present_far_phase;
+    phase0_pair = attempt_now;
+  end
   if (strobe_phase == 1) begin
     gap = int'(cycle - last_pair_cycle);
     if (last_pair_cycle > 0 && gap < 16) begin
@@ -667,13 +677,13 @@ function automatic void observe_block();
   prev_phase = phase;
 endfunction
 
-// Move the far end's launch grid so that a launch falls FarLeadSymbols ahead of
+// Move the far end's launch grid so that a launch falls far_lead symbols ahead of
 // the instant at ticks (T/320 units), by less than half a symbol.
 function automatic void far_align(real ticks);
   real position;
   real delta;
   position = (ticks / 320.0 - far_phase_now) * (1.0 + 1.0e-6 * ppm);
-  delta = position - $floor(position) - FarLeadSymbols;
+  delta = position - $floor(position) - far_lead;
   if (delta >= 0.5) delta -= 1.0;
   if (delta < -0.5) delta += 1.0;
   far_phase_now += delta;
@@ -737,8 +747,9 @@ function automatic void step_channel();
   data_out = chan_data;
   truth = chan_strobe != 0;
   if (chan_strobe != 0) begin
-    present_echo   = hek_chan_echo();
-    present_offset = hek_chan_offset();
+    present_echo      = hek_chan_echo();
+    present_offset    = hek_chan_offset();
+    present_far_phase = hek_chan_far_phase();
     push_sample(data_out);
   end
   if (extra_countdown > 0) begin
