@@ -297,11 +297,128 @@ task automatic test_loop_cut(input bit late);
   require_streams(test_name, '{SPhase, SDac, STxReq, SResid, SEqIn, SSlicer, SStep});
 endtask
 
+// 3. A slave with every register but ROLE at reset, whose first CONVERGE slot m_c
+// meets the far end at one of eight phases across a symbol. The phase is the time
+// from the far end's latest launch to the slave's phase-0 sample of pair m_c.
+// The far end's launch grid is placed at the first PROBE strobe, so that the ppm
+// drift over the m_c pairs to that sample brings it to point/8. The channel's own
+// figure at m_c is printed and must agree. The far end stands in for a master's
+// probe in QUIET and sends data from m_c, as in the other slave tests.
+localparam int PhasePoints = 8;
+localparam real PhaseTolerance = 0.002;
+localparam longint PhaseSettleSlots = 1024;
+localparam longint PhaseConvergeSlot = longint'(CornerLatency) + longint'(FilterFirstSlot) +
+    PhaseSettleSlots + longint'(ResidBlocks * EnergyBlockPairs) + 1;
+localparam longint PhaseDataLimit = 60_000;
+localparam longint PhaseMarginSymbols = 24_576;
+localparam longint PhaseCheckedSymbols = 10_000;
+
+function automatic real phase_wrap(real value);
+  return value - $floor(value);
+endfunction
+
+task automatic test_slave_phase(int point);
+  bit reached;
+  real target;
+  real phase_mc;
+  real peak_cycles;
+  real entry_db;
+  longint converge_slot;
+  longint phase_pair;
+  longint data_slot;
+  longint to_data;
+  int phase;
+  int retries;
+  int cause;
+  string text;
+  begin_test(SlaveStartupCycles + 400_000, 1'b0);
+  far_follows_link = 1'b1;
+  far_check_on = 1'b1;
+  ctrl_write(1'b1, 1'b0, CornerLatency);
+  target = real'(point) / real'(PhasePoints);
+  // debugging aid: any phase at m_c in place of the point's; never in the suite
+  if ($value$plusargs("PHASE_TARGET=%s", text)) target = text.atoreal();
+  train_start();
+
+  // the far end's grid, from the first PROBE strobe on
+  wait_phase(PhProbe, SlaveStartupCycles, reached);
+  tb_check(reached, "PROBE not reached");
+  if (!reached) return;
+  far_lead = phase_wrap(target - real'(PhaseConvergeSlot) * ppm * 1.0e-6);
+  far_align_pending = 1'b1;
+
+  // the phase at m_c
+  wait_phase(PhConverge, SlaveStartupCycles, reached);
+  tb_check(reached, "CONVERGE not reached");
+  if (!reached) return;
+  repeat (2) @(negedge clk);
+  converge_slot = entry_slot[PhConverge];
+  while (phase0_pair < converge_slot && cycle < cycle_budget) @(negedge clk);
+  phase_mc = phase0_far_phase;
+  phase_pair = phase0_pair;
+  peak_cycles = 10.0 * phase_wrap(hek_chan_far_peak_delay() - phase_mc);
+
+  // DATA, or the end of CONVERGE without it
+  while (dut.phase == PhConverge && cycle < cycle_budget) @(negedge clk);
+  repeat (2) @(negedge clk);
+  data_slot = -1;
+  to_data = -1;
+  if (dut.phase == PhData) begin
+    data_slot = entry_slot[PhData];
+    to_data = data_slot - converge_slot;
+    while (dut.phase == PhData && (far_decisions < PhaseCheckedSymbols || entry_snr.size() == 0) &&
+           cycle < cycle_budget) begin
+      @(negedge clk);
+    end
+    tb_check(dut.phase == PhData, $sformatf(
+             "DATA lost after %0d decisions", far_decisions));
+  end
+  read_status(phase, retries, cause);
+  entry_db = entry_snr.size() > 0 ? entry_snr[0] : -999.0;
+  $display(
+      "SLAVE_PHASE cable=%s ppm=%0.1f point=%0d target=%0.3f phase_mc=%0.4f peak_after_phase0_cycles=%0.2f m_c=%0d mc_to_data=%0d probe_end_to_data=%0d snr_first_%0d=%0.2f errors=%0d decisions=%0d phase=%0d cause=%0d",
+      cable_name, ppm, point, target, phase_mc, peak_cycles, converge_slot, to_data,
+      data_slot < 0 ? -1 : data_slot - ProbeEndSlot, EntrySnrSymbols, entry_db, far_errors,
+      far_decisions, phase, cause);
+
+  tb_check(converge_slot == PhaseConvergeSlot, $sformatf(
+           "m_c is attempt slot %0d, the specification gives %0d", converge_slot,
+           PhaseConvergeSlot));
+  tb_check(phase_pair == converge_slot && phase_wrap(phase_mc - target + 0.5) - 0.5 <=
+               PhaseTolerance && phase_wrap(target - phase_mc + 0.5) - 0.5 <= PhaseTolerance,
+           $sformatf("far-end phase %0.4f at pair %0d, %0.3f wanted at m_c", phase_mc,
+                     phase_pair, target));
+  tb_check(data_slot >= 0, $sformatf("CONVERGE ended in phase %0d with cause %0d, not in DATA",
+                                     phase, cause));
+  if (data_slot < 0) return;
+  tb_check(data_slot - ProbeEndSlot <= PhaseDataLimit, $sformatf(
+           "DATA %0d symbols after the probe end, later than %0d", data_slot - ProbeEndSlot,
+           PhaseDataLimit));
+  tb_check(to_data <= PhaseMarginSymbols, $sformatf(
+           "DATA %0d symbols after m_c, later than %0d", to_data, PhaseMarginSymbols));
+  tb_check(entry_snr.size() > 0 && entry_db >= SnrTargetDb, $sformatf(
+           "slicer SNR %0.2f dB over the first %0d DATA symbols, below %0.1f dB", entry_db,
+           EntrySnrSymbols, SnrTargetDb));
+  tb_check(far_decisions >= PhaseCheckedSymbols, $sformatf(
+           "%0d decisions checked, %0d needed", far_decisions, PhaseCheckedSymbols));
+  tb_check(far_errors == 0, $sformatf("%0d symbol errors in %0d decisions", far_errors,
+                                      far_decisions));
+  require_streams(test_name, '{SPhase, SDac, STxReq, SResid, SEqIn, SFfe, SSlicer, SStep,
+                               SDecision});
+endtask
+
 function automatic bit is_timing_test(string name);
   case (name)
     "loop_silent", "loop_cut", "loop_cut_late": return 1'b1;
-    default: return 1'b0;
+    default: return slave_phase_point(name) >= 0;
   endcase
+endfunction
+
+// the point of a name slave_phase_0 to slave_phase_7, else -1
+function automatic int slave_phase_point(string name);
+  if (name.len() != 13 || name.substr(0, 11) != "slave_phase_") return -1;
+  if (name[12] < "0" || name[12] >= "0" + PhasePoints) return -1;
+  return int'(name[12] - "0");
 endfunction
 
 task automatic run_timing_test(string name);
@@ -309,6 +426,8 @@ task automatic run_timing_test(string name);
     "loop_silent": test_loop_silent();
     "loop_cut": test_loop_cut(1'b0);
     "loop_cut_late": test_loop_cut(1'b1);
-    default: tb_error($sformatf("unknown timing test %s", name));
+    default:
+    if (slave_phase_point(name) >= 0) test_slave_phase(slave_phase_point(name));
+    else tb_error($sformatf("unknown timing test %s", name));
   endcase
 endtask
