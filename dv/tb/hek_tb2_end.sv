@@ -125,6 +125,8 @@ module hek_tb2_end #(
   int phase_log[$];
   longint phase_log_cycle[$];
   longint data_entry_slot = -1;
+  longint converge_entry_slot = -1;
+  real converge_far_phase = -1.0;
 
   // APB monitor
   bit apb_armed;
@@ -497,6 +499,10 @@ module hek_tb2_end #(
       phase_log.push_back(int'(phase));
       phase_log_cycle.push_back(cycle);
       if (phase == PhData) data_entry_slot = attempt_now;
+      if (phase == PhConverge) begin
+        converge_entry_slot = attempt_now;
+        converge_far_phase  = hek_line_far_phase(End);
+      end
     end
     prev_phase = phase;
   endfunction

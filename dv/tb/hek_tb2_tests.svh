@@ -408,6 +408,125 @@ task automatic test_sweep2(int point);
   expect_phases(EndSlave, "QUIET PROBE CORR LOAD CONV DATA");
 endtask
 
+// Documented start orders on a drawn line. The seed draws a one-way delay of up to
+// 40 symbols, taken both ways, the slave's clock offset within 100 ppm either way
+// (the suite line's PPM is not used) and the place of its converter's instants in
+// the cycle, and then the gaps between the STARTs. Both ends must come to DATA
+// without a link loss or a failed attempt beyond the order's own, hold it for
+// 20,000 symbols after the later entry and meet the SNR and error checks.
+localparam real DrawnDelayMax = 40.0;
+localparam real DrawnPpmMax = 100.0;
+localparam longint DrawnDataSymbols = 20_000;
+localparam longint DrawnLinkCycles = 2_000_000;
+localparam longint DrawnProbeCycles = (longint'(PnPeriod) + longint'(LeadInSlots)) * 10;
+
+typedef enum int {
+  DrawnTogether,
+  DrawnMasterFirst,
+  DrawnSlaveFirst,
+  DrawnSlaveInProbe
+} tb_drawn_order_e;
+
+function automatic real draw_real(real low, real high);
+  return low + (high - low) * real'(rng_range(0, 1_000_000)) / 1.0e6;
+endfunction
+
+task automatic test_order_drawn(tb_drawn_order_e order);
+  bit reached;
+  real snr[NumEnds];
+  real delay;
+  real slave_ppm;
+  int skew;
+  int gap;
+  int master_failures;
+  longint start;
+  longint limit;
+  string master_phases;
+  delay = draw_real(0.0, DrawnDelayMax);
+  slave_ppm = draw_real(-DrawnPpmMax, DrawnPpmMax);
+  skew = rng_range(0, 31);
+  hek_line_config(EndMaster, "delay", delay);
+  hek_line_config(EndSlave, "delay", delay);
+  hek_line_config(EndSlave, "ppm", slave_ppm);
+  hek_line_config(EndSlave, "adc_skew", real'(skew));
+  master_failures = 0;
+  master_phases = "QUIET PROBE CORR LOAD HOLD CONV DATA";
+  limit = DrawnLinkCycles;
+  begin_link(DrawnLinkCycles + 4 * DrawnProbeCycles);
+
+  // the STARTs
+  gap = 0;
+  case (order)
+    DrawnTogether: start_both_in_one_slot();
+    DrawnMasterFirst: begin
+      // inside the master's quiet window, so that the slave sees a quiet block first
+      gap = rng_range(100, 3_000);
+      start_end(EndMaster);
+      repeat (gap) @(posedge clk);
+      start_end(EndSlave);
+    end
+    DrawnSlaveFirst: begin
+      gap = rng_range(1_000, 100_000);
+      start_end(EndSlave);
+      repeat (gap) @(posedge clk);
+      start_end(EndMaster);
+    end
+    default: begin
+      gap = rng_range(0, int'(DrawnProbeCycles));
+      start_end(EndMaster);
+      wait_end_phase(EndMaster, PhProbe, 100_000, reached);
+      tb_check(reached, "the master did not reach PROBE");
+      repeat (gap) @(posedge clk);
+      start_end(EndSlave);
+      master_failures = 1;
+      master_phases = "QUIET PROBE CORR LOAD HOLD BACKOFF QUIET PROBE CORR LOAD HOLD CONV DATA";
+      limit += DrawnProbeCycles;
+    end
+  endcase
+
+  // both in DATA, or the first sign that the order went astray
+  start   = cycle;
+  reached = 1'b0;
+  while (cycle - start < limit) begin
+    @(posedge clk);
+    if (end_phase(EndMaster) == PhData && end_phase(EndSlave) == PhData) begin
+      reached = 1'b1;
+      break;
+    end
+    if (master.irq_seen[IrqLinkDown] > 0 || slave.irq_seen[IrqLinkDown] > 0 ||
+        slave.irq_seen[IrqAttemptFailed] > 0 ||
+        master.irq_seen[IrqAttemptFailed] > master_failures) begin
+      break;
+    end
+  end
+  repeat (2) @(posedge clk);
+  figure($sformatf(
+         "ORDER_DRAWN test=%s cable=%s delay=%0.3f slave_ppm=%0.2f slave_skew=%0d gap_cycles=%0d linked=%0d slave_m_c=%0d slave_mc_to_data=%0d slave_probe_end_to_data=%0d slave_phase_mc=%0.3f master_probe_end_to_data=%0d link_downs=%0d/%0d failed_attempts=%0d/%0d",
+         test_name, cable_name, delay, slave_ppm, skew, gap, reached, slave.converge_entry_slot,
+         slave.data_entry_slot < 0 ? -1 : slave.data_entry_slot - slave.converge_entry_slot,
+         slave.data_entry_slot < 0 ? -1 : data_after_probe(EndSlave), slave.converge_far_phase,
+         master.data_entry_slot < 0 ? -1 : data_after_probe(EndMaster),
+         master.irq_seen[IrqLinkDown], slave.irq_seen[IrqLinkDown],
+         master.irq_seen[IrqAttemptFailed], slave.irq_seen[IrqAttemptFailed]));
+  tb_check(reached, $sformatf("no link: master %s, slave %s", master.phase_text(),
+                              slave.phase_text()));
+  if (!reached) return;
+
+  // 20,000 symbols each way with no link loss
+  run_data(DrawnDataSymbols, snr);
+  report_link(test_name, snr);
+  tb_check(master.irq_seen[IrqLinkDown] == 0 && slave.irq_seen[IrqLinkDown] == 0,
+           "a link loss on the way");
+  tb_check(data_after_probe(EndSlave) <= 60_000,
+           "slave DATA later than 60,000 symbols after its probe");
+  expect_phases(EndMaster, master_phases);
+  expect_phases(EndSlave, "QUIET PROBE CORR LOAD CONV DATA");
+  tb_check(master.irq_seen[IrqAttemptFailed] == master_failures, $sformatf(
+           "master: %0d failed attempts, expected %0d", master.irq_seen[IrqAttemptFailed],
+           master_failures));
+  if (order == DrawnSlaveInProbe) expect_retries_left(EndMaster, 3);
+endtask
+
 task automatic run_test();
   int point;
   case (test_name)
@@ -426,6 +545,10 @@ task automatic run_test();
     "gate_bound": test_gate_bound(GateBoundWindows);
     "gate_bound_max": test_gate_bound(GateBoundMax);
     "gate_timeout": test_gate_timeout();
+    "order_drawn_together": test_order_drawn(DrawnTogether);
+    "order_drawn_master_first": test_order_drawn(DrawnMasterFirst);
+    "order_drawn_slave_first": test_order_drawn(DrawnSlaveFirst);
+    "order_drawn_slave_in_probe": test_order_drawn(DrawnSlaveInProbe);
     default: begin
       if (test_name.len() == 8 && test_name.substr(0, 6) == "sweep2_") begin
         point = test_name.substr(7, 7).atoi();
