@@ -5,7 +5,7 @@ This list holds every test that fails, every target that is missed and every
 feature that is not built yet, one line and a reason each. Work may land with
 them. A release has all its features and no known data corruption or hang.
 
-Every feature of the requirements is built, and one test of the suite fails.
+Every feature of the requirements is built, and five lines of the suite fail.
 
 Failing tests
 -------------
@@ -25,6 +25,22 @@ Failing tests
        ``hek_rxfront`` fire. With the extra strobe at slot cycle 6, three cycles
        before the next, no residual is lost. The cause in the RTL was not
        looked for.
+   * - ``slave_phase_1`` (short, +100 and -100 ppm) and ``slave_phase_2``
+       (short, -100 ppm), seed 60
+     - A slave whose phase-0 sample at m_c falls 0.125 or 0.25 symbol after the
+       far end's launch, with the pulse peak 5.5 or 4.2 cycles after that sample,
+       enters DATA 41,415, 44,107 and 45,231 symbols after m_c. That meets the
+       60,000 symbols after the probe end, but not the margin of 24,576 symbols
+       (half the CONVERGE timeout) that the test sets. The other 45 points on
+       short, c300_stub and c1000 enter DATA within 4,621 to 10,716 symbols of
+       m_c. The cause in the RTL was not looked for here.
+   * - ``order_drawn_slave_first`` (short, seed 108)
+     - The drawn line (delay 1.9 symbols, slave at +64.6 ppm) puts the slave's
+       sample 0.24 symbol after the master's launch at its m_c. The master enters
+       DATA, and the slave is still in CONVERGE about 34,700 symbols after its
+       m_c when the master leaves DATA with link loss, so no link follows. The
+       seed was chosen for this line because it fails. It was the only failure
+       in 32 drawn runs of the four orders on short and c300_stub.
 
 Missed targets
 --------------

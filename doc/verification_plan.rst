@@ -472,6 +472,19 @@ from the symbol it is due from with slots of 9 to 11 cycles (3) is the constant
    * - ``loop_cut_late``
      - the same with the extra strobe at slot cycle 7, two cycles before the
        next strobe, a listed known failure
+   * - ``slave_phase_0`` to ``slave_phase_7``
+     - a slave with every register but ``ROLE`` at reset, on short, c300_stub and
+       c1000 at +100 and -100 ppm, whose phase-0 sample of pair m_c falls k/8
+       symbol after the far end's latest launch. The test places the far end's
+       launch grid at the first PROBE strobe, allowing for the ppm drift over the
+       m_c pairs to that sample, and the channel's own figure at m_c must agree
+       within 0.002 symbol. m_c must be the slot that the specification gives.
+       The slave must enter DATA within 60,000 symbols of its probe end and
+       within 24,576 symbols of m_c, half the default CONVERGE timeout, with at
+       least 22 dB over its first 2,000 DATA symbols and no symbol error in
+       10,000 decisions. Each run prints one ``SLAVE_PHASE`` line with the
+       phase at m_c, where the pulse peak falls after the phase-0 sample, and
+       the symbols from m_c to DATA
 
 The model's own checks in ``make model-test`` cover the tail's arithmetic with
 values worked out by hand (u on a short sequence with the rounding decay, v, the
@@ -519,6 +532,18 @@ model against the single-ended channel and against a direct sum.
      - the start orders of the specification's two-PHY settings, each ending in
        DATA on both ends with the retries it is specified to use, and the phase
        sequence of both ends compared with the model
+   * - ``order_drawn_together``, ``order_drawn_master_first``,
+       ``order_drawn_slave_first``, ``order_drawn_slave_in_probe``
+     - the same four start orders on short and c300_stub, each with a one-way
+       delay of up to 40 symbols both ways, a slave clock offset within 100 ppm
+       either way and a place of the slave's converter instants in the cycle,
+       all drawn from the line's seed (its PPM is not used), and drawn gaps
+       between the STARTs. Both ends must reach DATA with no link loss and no
+       failed attempt but the master's HOLD timeout when the slave starts in its
+       probe, the slave within 60,000 symbols of its probe end, and both must
+       hold DATA for 20,000 symbols with the SNR and error checks of ``link2``.
+       Each run prints one ``ORDER_DRAWN`` line with the draws and the slave's
+       symbols from m_c to DATA
    * - ``slave_alone``, ``master_alone``
      - a slave waits in QUIET without a timeout, and a master's HOLD times out
        without using a retry
