@@ -106,7 +106,9 @@ module hek_rxfront
       restart_pending_q <= 1'b0;
     end else begin
       strobe_q <= adc_strobe_i;
-      strobe_phase_q <= slot_i.phase;
+      if (adc_strobe_i) begin
+        strobe_phase_q <= slot_i.phase;
+      end
       restart_pending_q <= (restart_pending_q || ctl_i.energy_restart) && !capture0;
     end
   end
@@ -192,17 +194,20 @@ module hek_rxfront
 
   // A phase-1 strobe before the phase-0 estimate ends the slot early, and the next slot
   // restarts the lanes, so neither estimate of the cut pass will come. Both samples of the
-  // pair then take zero. The held phase-0 sample forms a cycle after the cut, to keep the
-  // strobe off the residual path.
+  // pair then take zero.
   assign cut = capture1 && (pending0_q != '0 || slot_i.slot_start) && !echo0;
 
-  // both halves of a pair can wait together, and phase 0 is then the older
-  assign next_phase = !hold0_valid_q;
+  // With both held, the older one is of the other phase than the latest strobe. After an
+  // extra strobe that can be the phase-1 sample, held beside the next pair's phase 0.
+  assign next_phase = hold1_valid_q && !(hold0_valid_q && strobe_phase_q);
   assign held = hold0_valid_q || hold1_valid_q;
   assign wait_now = next_phase ? hold1_wait_q : hold0_wait_q;
   assign echo_now = echo_i.valid && echo_i.phase == next_phase && wait_now;
   assign echo_buffered = next_phase ? buffer1_valid_q : buffer0_valid_q;
-  assign no_pass = !wait_now && !echo_buffered;
+  // A cut frees the waiting phase-0 sample in its own cycle, because the next two strobes
+  // can follow one cycle apart. Its estimate is then zero, so the strobe reaches the enables
+  // and not the sum.
+  assign no_pass = (!wait_now || (cut && !next_phase)) && !echo_buffered;
 
   // one residual every other cycle, so the DC loop is updated before the next one
   assign form = held && !resid_o.valid && (echo_now || echo_buffered || no_pass);
@@ -489,11 +494,36 @@ module hek_rxfront
   end
 
   // assertions
+
+`ifndef SYNTHESIS
+  // arrival count of each held sample, kept apart from the design's own order
+  longint captures_q;
+  longint hold0_arrival_q;
+  longint hold1_arrival_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      captures_q <= 0;
+      hold0_arrival_q <= 0;
+      hold1_arrival_q <= 0;
+    end else if (adc_strobe_i) begin
+      captures_q <= captures_q + 1;
+      if (capture0) begin
+        hold0_arrival_q <= captures_q;
+      end else begin
+        hold1_arrival_q <= captures_q;
+      end
+    end
+  end
+`endif
+
   `HEK_ASSERT_KNOWN(a_strobe_known, adc_strobe_i)
   `HEK_ASSERT_KNOWN(a_echo_known, echo_i.valid)
   `HEK_ASSERT_KNOWN(a_outputs_known, {sample_o.valid, resid_o.valid, eq_o.valid, energy_o.valid})
   `HEK_ASSERT(a_hold0_free, capture0 |-> !hold0_valid_q || (form && !next_phase))
-  `HEK_ASSERT(a_pair_before_next, capture0 |-> !hold1_valid_q || (form && next_phase))
+  `HEK_ASSERT(
+      a_oldest_first,
+      form && hold0_valid_q && hold1_valid_q |-> next_phase == (hold1_arrival_q < hold0_arrival_q))
   `HEK_ASSERT(a_hold1_free, capture1 |-> !hold1_valid_q || (form && next_phase))
   `HEK_ASSERT(a_pending_bounded, pending0_q != '1 && pending1_q != '1)
   `HEK_ASSERT(a_wait_pending,
@@ -521,6 +551,7 @@ module hek_rxfront
   `HEK_COVER(c_both_estimates_buffered, buffer0_valid_q && buffer1_valid_q)
   `HEK_COVER(c_no_pass, form && no_pass)
   `HEK_COVER(c_cut_pass, cut && hold0_valid_q)
+  `HEK_COVER(c_phase1_older, form && next_phase && hold0_valid_q)
   `HEK_COVER(c_agc_step, agc_adapt)
 
 endmodule
