@@ -98,12 +98,15 @@ module hek_timing
   assign queued_left = queued_q - 2'(symbol_done);
   assign symbol_cfg = cfg_queue_q[0];
 
+  // Every queued pair has its symbol before the next first CONVERGE slot, which
+  // a_queue_empty_at_start checks. The queue is emptied there all the same, so that a
+  // symbol lost upstream cannot hand its place and settings to the next attempt.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queued_q <= '0;
       cfg_queue_q <= '{default: '0};
     end else begin
-      queued_q <= queued_left + 2'(pair_end);
+      queued_q <= ctl_i.converge_start ? '0 : queued_left + 2'(pair_end);
       if (symbol_done) begin
         cfg_queue_q[0] <= cfg_queue_q[1];
         cfg_queue_q[1] <= cfg_queue_q[2];
