@@ -41,7 +41,8 @@ case $group in
     run hek_ectail_tb "ectail" "dv/unit/tail/hek_ectail_tb.sv" \
       "+seed=1 +verilator+seed+1" "+seed=2 +verilator+seed+2" ;;
   front)
-    run hek_rxfront_tb "rxfront" "dv/unit/front/hek_rxfront_tb.sv" "+verilator+seed+1"
+    run hek_rxfront_tb "rxfront" "dv/unit/front/hek_rxfront_tb.sv" "+verilator+seed+1" \
+      "+SEED=2 +verilator+seed+2 +spacing" "+SEED=3 +verilator+seed+3 +spacing"
     run hek_ffe_tb "ffe" "dv/unit/front/hek_ffe_tb.sv" "+verilator+seed+1" ;;
   dfe)
     run hek_dfe_tb "dfe" "dv/unit/dfe/hek_dfe_tb.sv" "+SEED=1 +verilator+seed+1" "+SEED=4 +verilator+seed+4"

@@ -21,6 +21,7 @@ module hek_rxfront_tb;
     bit seed_pulse;
     bit no_pass;
     bit half;
+    bit cut;
   } pair_t;
 
   typedef struct {
@@ -97,6 +98,12 @@ module hek_rxfront_tb;
   int agc_steps = 0;
   int saturated = 0;
   bit monitor_on = 1'b0;
+
+  // disturbed strobe spacing, with the slot cycles of the extra strobes seen
+  bit spacing;
+  int extra_at_cycle[16];
+  int extra_pairs = 0;
+  int cut_pairs = 0;
 
   function automatic longint sat(longint value, int bits);
     longint hi = (longint'(1) <<< (bits - 1)) - 1;
@@ -176,7 +183,9 @@ module hek_rxfront_tb;
       pairs[n].seed_pulse = n == seed_pair;
       pairs[n].no_pass = n == 0;
       pairs[n].half = 1'b0;
+      pairs[n].cut = 1'b0;
     end
+    if (spacing) disturb_pairs(3 + quiet_pairs + load_pairs + 1, pause_pair - 6);
     // Strobes stop after a DATA pair and resume in QUIET. The pass launched before the
     // stop delivers estimates that no sample must take. In the odd segments the strobes
     // stop between the two halves of the last DATA pair.
@@ -187,6 +196,65 @@ module hek_rxfront_tb;
     end
     if (segment % 2 == 1) begin
       pairs[pause_pair-1].half = 1'b1;
+    end
+  endfunction
+
+  // The strobes of pairs first to last come from a regular stream, every two gaps
+  // adding up to a legal pair, with one or two extra strobes now and then in one gap.
+  // The block pairs the strobes as they come, so an odd number of extras shifts the
+  // pairing, and a slot whose phase-1 strobe comes before slot cycle 8 is cut. Its
+  // pass delivers no estimate.
+  function automatic void disturb_pairs(int first, int last);
+    int times[$];
+    bit extra[$];
+    int now = 0;
+    int gap = 5;
+    int previous = 5;
+    int quiet = 6;
+    int phase1_at = 0;
+    while (times.size() < 2 * (last - first + 1)) begin
+      do begin
+        gap = 4 + int'($urandom_range(2));
+      end while (previous + gap < PairGapMin || previous + gap > PairGapMax);
+      previous = gap;
+      if (quiet == 0 && $urandom_range(2) == 0) begin
+        int count;
+        int offsets[$];
+        count = $urandom_range(3) == 0 ? 2 : 1;
+        while (offsets.size() < count) begin
+          int offset = 1 + int'($urandom_range(32'(gap - 2)));
+          if (!(offset inside {offsets})) offsets.push_back(offset);
+        end
+        offsets.sort();
+        foreach (offsets[i]) begin
+          times.push_back(now + offsets[i]);
+          extra.push_back(1'b1);
+        end
+        quiet = 6 + int'($urandom_range(6));
+      end else if (quiet != 0) begin
+        quiet--;
+      end
+      now += gap;
+      times.push_back(now);
+      extra.push_back(1'b0);
+    end
+    for (int k = 0; k < 2 * (last - first + 1); k++) begin
+      if (extra[k]) extra_at_cycle[times[k]-phase1_at-1]++;
+      if (k % 2 == 1) phase1_at = times[k];
+    end
+    now = 0;
+    for (int i = 0; i <= last - first; i++) begin
+      int n = first + i;
+      pairs[n].gap0 = times[2*i] - now;
+      pairs[n].gap1 = times[2*i+1] - times[2*i];
+      now = times[2*i+1];
+      pairs[n].cut = pairs[n].gap0 + pairs[n].gap1 < PairGapMin;
+      if (pairs[n].cut) cut_pairs++;
+      if (extra[2*i] || extra[2*i+1]) extra_pairs++;
+      // the lanes deliver phase 1 by slot cycle 9, the next slot's first cycle at the latest
+      pairs[n].echo0_cycle = 6 + int'($urandom_range(2));
+      pairs[n].echo1_cycle = pairs[n].echo0_cycle + 1 +
+          int'($urandom_range(32'(8 - pairs[n].echo0_cycle)));
     end
   endfunction
 
@@ -218,7 +286,7 @@ module hek_rxfront_tb;
         s.pair_phase = pairs[n].phase;
         s.data = pairs[n].y[p];
         sample_exp.push_back(s);
-        est = pairs[n].no_pass ? 0 : pairs[n].est[p];
+        est = pairs[n].no_pass || pairs[n].cut ? 0 : pairs[n].est[p];
         // the seed lands in the load pass, before the first residual of its slot's pair
         if (p == 0 && pairs[n].seed_pulse) begin
           dc_reg = seed_value;
@@ -323,10 +391,12 @@ module hek_rxfront_tb;
       if (launched) begin
         start = t + 1;
         slot_start_at[start] = 1;
-        echo_at[start+pairs[n].echo0_cycle] = 0;
-        echo_at[start+pairs[n].echo1_cycle] = 1;
-        echo_value_at[start+pairs[n].echo0_cycle] = pairs[n].est[0];
-        echo_value_at[start+pairs[n].echo1_cycle] = pairs[n].est[1];
+        if (!pairs[n].cut) begin
+          echo_at[start+pairs[n].echo0_cycle] = 0;
+          echo_at[start+pairs[n].echo1_cycle] = 1;
+          echo_value_at[start+pairs[n].echo0_cycle] = pairs[n].est[0];
+          echo_value_at[start+pairs[n].echo1_cycle] = pairs[n].est[1];
+        end
       end
       if (pairs[n].pause != 0) begin
         // strobes stopped: the phase falls to FAIL, then START brings QUIET with no slot
@@ -499,6 +569,7 @@ module hek_rxfront_tb;
     int seed;
     int stop_at;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    spacing = $test$plusargs("spacing");
     void'($urandom(seed));
     seed_value = rand_range(-300000, 300000);
     cfg = CfgReset;
@@ -559,6 +630,18 @@ module hek_rxfront_tb;
       $error("too little checked: %0d energy, %0d eq, %0d AGC steps, %0d saturated",
              checked_energy, checked_eq, agc_steps, saturated);
       errors++;
+    end
+    if (spacing) begin
+      string seen = "";
+      for (int cycle = 0; cycle < PairGapMax - 1; cycle++) begin
+        seen = {seen, $sformatf(" %0d", extra_at_cycle[cycle])};
+        if (extra_at_cycle[cycle] == 0) begin
+          $error("no extra strobe at slot cycle %0d", cycle);
+          errors++;
+        end
+      end
+      $display("hek_rxfront_tb: %0d pairs with extra strobes, %0d cut, extras by slot cycle%s",
+               extra_pairs, cut_pairs, seen);
     end
     $display(
         "hek_rxfront_tb: %0d samples, %0d residuals, %0d eq, %0d energy, %0d dc, %0d AGC steps",
