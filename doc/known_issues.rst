@@ -5,26 +5,7 @@ This list holds every test that fails, every target that is missed and every
 feature that is not built yet, one line and a reason each. Work may land with
 them. A release has all its features and no known data corruption or hang.
 
-Every feature of the requirements is built, and one test of the suite fails.
-
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - reason
-   * - ``loop_cut_late`` (c1000, +100 ppm, seed 54)
-     - An extra strobe at slot cycle 7 of a CONVERGE slot, after the phase-0
-       strobe at slot cycle 4 and two cycles before the next strobe at 9, cuts
-       the pair. The block then delivers no residual for the cut pair's phase-1
-       sample, where the specification gives one with an estimate of zero, and
-       the assertions ``a_pair_before_next`` and ``a_hold1_free`` of
-       ``hek_rxfront`` fire. With the extra strobe at slot cycle 6, three cycles
-       before the next, no residual is lost. The cause in the RTL was not
-       looked for.
+Every feature of the requirements is built, and every test of the suite passes.
 
 Missed targets
 --------------

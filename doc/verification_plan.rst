@@ -192,7 +192,10 @@ its own reference code written from the specification and a cycle watchdog.
        every pole
    * - ``front``
      - ``hek_rxfront_tb``, ``hek_ffe_tb``
-     - residual, DC loop, AGC, energy blocks, every FFE output, LMS and readback
+     - residual, DC loop, AGC, energy blocks, every FFE output, LMS and readback,
+       and in two runs of ``hek_rxfront_tb`` the residuals in arrival order under
+       extra strobes (one or two in a gap, at every slot cycle from 0 to 9) and
+       the cut slots they make
    * - ``dfe``
      - ``hek_dfe_tb``, ``hek_timing_tb``
      - slicer, DFE taps and LMS, MSE and activity, decisions, manual steps and the
@@ -471,7 +474,10 @@ from the symbol it is due from with slots of 9 to 11 cycles (3) is the constant
        around the cut are checked against the specification's 18-cycle rule
    * - ``loop_cut_late``
      - the same with the extra strobe at slot cycle 7, two cycles before the
-       next strobe, a listed known failure
+       next strobe, in two rounds, so that the second attempt runs from its
+       first CONVERGE slot after a cut. ``HEK_MSE`` is read in the QUIET after
+       each cut and ``HEK_MSE`` and ``HEK_AGC_DC`` in the IDLE before the
+       second round, where the model knows every bit of both
 
 The model's own checks in ``make model-test`` cover the tail's arithmetic with
 values worked out by hand (u on a short sequence with the rounding decay, v, the

@@ -118,8 +118,9 @@ endtask
 // cycles. Which way the loop steps is not steered, so each round prints the
 // directions it checked.
 localparam int CutExtraCycles[3] = '{2, 5, 6};
-// An extra strobe at slot cycle 7 leaves two cycles to the next strobe
-localparam int CutLateExtraCycles[1] = '{7};
+// An extra strobe at slot cycle 7 leaves two cycles to the next strobe. The second
+// round runs the next attempt from its first CONVERGE slot after such a cut.
+localparam int CutLateExtraCycles[2] = '{7, 7};
 localparam int CutHeldSlots = 2;
 localparam int CutSettleSlots = 2000;
 localparam int CutRunSlots = 8;
@@ -136,6 +137,27 @@ localparam int CutIdleSlots = 400;
 // steps checked at the cuts by direction, later and earlier
 int cut_directions[2];
 int cuts_done;
+
+// A read of HEK_MSE or HEK_AGC_DC, held to the model's value. With whole set, the model
+// must know every bit that the register reads, so that the check covers the register.
+task automatic read_with_model(string where, string name, int addr, bit whole);
+  logic [31:0] value;
+  logic [31:0] field;
+  int unsigned expected;
+  int unsigned known;
+  field = regs[reg_index(addr)].read_mask;
+  apb_read(addr, value);
+  void'(hek_model_apb_read(addr, expected, known));
+  if (whole) begin
+    tb_check((known & field) == field, $sformatf(
+             "%s: the model knows %s only under mask 0x%08x", where, name, known));
+  end
+  tb_check((value & field & known) == (expected & field & known), $sformatf(
+           "%s: %s 0x%08x, the model's 0x%08x under mask 0x%08x", where, name, value,
+           expected, known & field));
+  $display("%s %s: %s 0x%08x, model 0x%08x, known 0x%08x", test_name, where, name, value,
+           expected, known & field);
+endtask
 
 // a slot named from the slot m of the cut
 function automatic string from_cut(longint delta);
@@ -169,6 +191,11 @@ task automatic cut_round(input int round, input int extra_cycle, output bit reac
     tb_check(reached, "STOP did not enter IDLE");
     if (!reached) return;
     wait_slots(CutIdleSlots);
+    // The DC loop and the MSE hold in IDLE, so both carry every residual and symbol
+    // since the last cut.
+    read_with_model($sformatf("IDLE before round %0d", round), "HEK_MSE", addr_mse, 1'b1);
+    read_with_model($sformatf("IDLE before round %0d", round), "HEK_AGC_DC", addr_agc_dc,
+                    1'b1);
   end
   train_start();
   wait_phase(PhConverge, SlaveStartupCycles, reached);
@@ -270,6 +297,11 @@ task automatic cut_round(input int round, input int extra_cycle, output bit reac
            model_steps, from_cut(-CutStepsBefore)));
   $display("%s %s %0.1f ppm: %s, steps by slot and direction%s, %0d mismatches", test_name,
            cable_name, ppm, where, seen, mismatches - mismatches_before);
+
+  // The cut pair's symbol is the last of the attempt, so the MSE holds from slot m + 3.
+  // The DC loop tracks in QUIET, and the model knows only the bits of dc that held.
+  read_with_model(where, "HEK_MSE", addr_mse, 1'b1);
+  read_with_model(where, "HEK_AGC_DC", addr_agc_dc, 1'b0);
   cut_directions[0] += directions[0];
   cut_directions[1] += directions[1];
   cuts_done++;
