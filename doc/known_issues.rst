@@ -228,6 +228,14 @@ Weaknesses
   were not measured with the acquisition gain. ``FFE_MAIN`` 0 or 1 in slave mode
   never reached DATA on the 1,000 m cable in the twin, and nothing but the
   settings table keeps firmware from writing them.
+- The front end forms one residual every other cycle and holds one sample of
+  each phase, so a burst of strobes in four consecutive cycles overwrites a held
+  sample and ``a_hold0_free`` or ``a_hold1_free`` fires (a phase-0 strobe at
+  slot cycle 3, then strobes at 5, 6, 7 and 8 in the unit testbench). The
+  spacing check has flagged the first of them, so the attempt ends at the next
+  slot start, but the lost sample can still belong to it. ``hek_rxfront_tb``
+  draws one or two extra strobes in a gap, which keep every sample, and three
+  were tried by hand only.
 - Two loop steps meet in one slot only after a slot cut by an extra strobe or
   after the strobes stop. The specification then issues the earlier symbol's step
   and drops the other, and drops a step whose slot ends before its cycle 2, so
