@@ -475,9 +475,9 @@ from the symbol it is due from with slots of 9 to 11 cycles (3) is the constant
    * - ``loop_cut_late``
      - the same with the extra strobe at slot cycle 7, two cycles before the
        next strobe, in two rounds, so that the second attempt runs from its
-       first CONVERGE slot after a cut. ``HEK_MSE`` is read in the QUIET after
-       each cut and ``HEK_MSE`` and ``HEK_AGC_DC`` in the IDLE before the
-       second round, where the model knows every bit of both
+       first CONVERGE slot after a cut. Both tests read ``HEK_MSE`` in the
+       QUIET after each cut, and ``HEK_MSE`` and ``HEK_AGC_DC`` in the IDLE
+       before each later round, where the model knows every bit of both
 
 The model's own checks in ``make model-test`` cover the tail's arithmetic with
 values worked out by hand (u on a short sequence with the rounding decay, v, the
