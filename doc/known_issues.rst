@@ -5,7 +5,7 @@ This list holds every test that fails, every target that is missed and every
 feature that is not built yet, one line and a reason each. Work may land with
 them. A release has all its features and no known data corruption or hang.
 
-Every feature of the requirements is built, and five lines of the suite fail.
+Every feature of the requirements is built, and four lines of the suite fail.
 
 Failing tests
 -------------
@@ -16,15 +16,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``loop_cut_late`` (c1000, +100 ppm, seed 54)
-     - An extra strobe at slot cycle 7 of a CONVERGE slot, after the phase-0
-       strobe at slot cycle 4 and two cycles before the next strobe at 9, cuts
-       the pair. The block then delivers no residual for the cut pair's phase-1
-       sample, where the specification gives one with an estimate of zero, and
-       the assertions ``a_pair_before_next`` and ``a_hold1_free`` of
-       ``hek_rxfront`` fire. With the extra strobe at slot cycle 6, three cycles
-       before the next, no residual is lost. The cause in the RTL was not
-       looked for.
    * - ``slave_phase_1`` (short, +100 and -100 ppm) and ``slave_phase_2``
        (short, -100 ppm), seed 60
      - A slave whose phase-0 sample at m_c falls 0.125 or 0.25 symbol after the
@@ -263,6 +254,14 @@ Weaknesses
   were not measured with the acquisition gain. ``FFE_MAIN`` 0 or 1 in slave mode
   never reached DATA on the 1,000 m cable in the twin, and nothing but the
   settings table keeps firmware from writing them.
+- The front end forms one residual every other cycle and holds one sample of
+  each phase, so a burst of strobes in four consecutive cycles overwrites a held
+  sample and ``a_hold0_free`` or ``a_hold1_free`` fires (a phase-0 strobe at
+  slot cycle 3, then strobes at 5, 6, 7 and 8 in the unit testbench). The
+  spacing check has flagged the first of them, so the attempt ends at the next
+  slot start, but the lost sample can still belong to it. ``hek_rxfront_tb``
+  draws one or two extra strobes in a gap, which keep every sample, and three
+  were tried by hand only.
 - Two loop steps meet in one slot only after a slot cut by an extra strobe or
   after the strobes stop. The specification then issues the earlier symbol's step
   and drops the other, and drops a step whose slot ends before its cycle 2, so
