@@ -543,3 +543,25 @@ double hek_chan_far_peak(void) {
   }
   return chan.far_gain * peak;
 }
+
+double hek_chan_far_offset(void) {
+  long long phase0 = (chan.instant_index & 1) ? chan.next_instant + TICKS_PER_HALF : chan.next_instant;
+  double offset = fmod(chan.far_next_time - (double)phase0, (double)TICKS_PER_SYMBOL);
+  if (offset < 0.0) {
+    offset += TICKS_PER_SYMBOL;
+  }
+  return offset / TICKS_PER_SYMBOL;
+}
+
+double hek_chan_far_peak_delay(void) {
+  long best = 0;
+  if (!chan.loaded) {
+    return 0.0;
+  }
+  for (long i = 0; i < chan.far_length; i++) {
+    if (fabs(chan.far[i]) > fabs(chan.far[best])) {
+      best = i;
+    }
+  }
+  return (double)best / STEPS_PER_SYMBOL;
+}

@@ -115,6 +115,13 @@ double hek_chan_echo_tap(int k, int latency);
    a line with no far end (c1000_open) */
 double hek_chan_far_peak(void);
 
+/* far-end launch grid against our next phase-0 instant, in symbols from 0 to 1:
+   a far-end symbol is launched this far after one of our phase-0 instants */
+double hek_chan_far_offset(void);
+
+/* delay of the far-end pulse's peak after its launch, in symbols */
+double hek_chan_far_peak_delay(void);
+
 /* dac_strobe with the code 2'b10, counted since init */
 int hek_chan_bad_symbols(void);
 
