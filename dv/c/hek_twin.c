@@ -38,6 +38,7 @@ struct hek_twin {
   int main_tap;
   double main_sum[2];
   long long age_first;
+  long long hold_first;
   double mse;
   int was_data;
 
@@ -72,6 +73,30 @@ static unsigned slave_fixed_taps(const struct hek_twin *t, const struct hek_mode
   if (slave_ffe.fixed_mask >= 0) return (unsigned)slave_ffe.fixed_mask;
   return (1u << t->main_tap) - 1u;
 }
+
+/* Slave-mode reload: at symbol m_c + at (and at every further multiple of
+   at, up to count reloads), when the mse after symbol m_c + at - 4 shows no
+   open eye (test 2: also the other phase's sum of abs(r) over the 256 pairs
+   before m_c + at is the larger, as in the master's rule; test 3: that
+   alone), the FFE is reloaded with its unit tap half a symbol over, as the
+   master's rule does, and the equalizer starts again. test 0 compares the mse
+   with LOSS_THR, 1 with DATA_THR, and a limit above 0 replaces either (a
+   study raises LOSS_THR to keep the model's run going). gears 1 restarts the gear ages with the
+   hold, dfe 0 keeps the DFE taps. The settings keep their values through
+   hek_twin_reset. */
+static struct {
+  long long at;
+  int count;
+  int test;
+  int gears;
+  int dfe;
+  double limit;
+  int done;
+  int due;
+  long long last;
+  double checked_mse;
+  double sum[2];
+} slave_reload = {.count = 1, .dfe = 1};
 
 /* Master-mode main tap: HEK_TWIN_MAIN_SPEC is the rule of the specification,
    the others are study variants. */
@@ -423,7 +448,7 @@ static void on_slot_start(struct hek_model *m, void *user) {
     int sign = error > 0.0 ? 1 : (error < 0.0 ? -1 : 0);
     long long age = k - t->age_first;
     long long gear_age = m->role == 0 ? age - master_gear_offset() : age;
-    int held = age < (m->role == 0 ? master_hold() : HEK_EQ_HOLD);
+    int held = m->role == 0 ? age < master_hold() : k - t->hold_first < HEK_EQ_HOLD;
     int i;
     if (age < 0) held = 1;
     if (held) sign = 0;
@@ -499,6 +524,12 @@ static void on_sample(struct hek_model *m, void *user, int p, int y, int tag) {
     t->r_ring[ring(n)][p] = r;
     t->agc_sum += fabs(r);
     if (n - t->eq_first >= window_first() && n - t->eq_first < master_hold()) t->main_sum[p] += fabs(r);
+    if (m->role == 1 && slave_reload.at > 0) {
+      long long age = n - t->eq_first - (slave_reload.done * slave_reload.at);
+      if (age >= slave_reload.at - 256 && age < slave_reload.at) slave_reload.sum[p] += fabs(r);
+      if (age == slave_reload.at - 256 && p == 0) slave_reload.sum[1] = 0.0;
+      if (age == slave_reload.at - 256 && p == 0) slave_reload.sum[0] = fabs(r);
+    }
   }
 }
 
@@ -536,6 +567,53 @@ static void main_tap_restart(struct hek_twin *t, long long n) {
   t->age_first = n + 1;
 }
 
+/* Slave reload for z[n], decided on the mse after n - 4 and, for tests 2
+   and 3, on the sums of abs(r) over pairs n - 256 to n - 1. The unit tap
+   goes to the other of FFE_MAIN and FFE_MAIN + 1 (FFE_MAIN - 1 at the last
+   tap), with the slave's fixed precursor for the new index. */
+static void slave_reload_check(struct hek_twin *t, long long n) {
+  const struct hek_model *m = &t->schedule;
+  long long age = n - t->eq_first;
+  double limit;
+  int first;
+  int second;
+  int i;
+  if (m->role != 1 || slave_reload.at <= 0 || slave_reload.done >= slave_reload.count) return;
+  if (age > 0 && (age + 3) % slave_reload.at == 0 && (age + 3) / slave_reload.at == slave_reload.done + 1) {
+    limit = slave_reload.test == 1
+                ? (double)hek_field(m->mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT)
+                : (double)hek_field(m->mse_thr, HEK_MSE_THR_LOSS_THR_MASK, HEK_MSE_THR_LOSS_THR_SHIFT);
+    if (slave_reload.limit > 0.0) limit = slave_reload.limit;
+    if (slave_reload.done == 0) slave_reload.checked_mse = t->mse;
+    slave_reload.due = slave_reload.test == 1 ? t->mse >= limit : t->mse > limit;
+    if (slave_reload.test == 3) slave_reload.due = 1;
+    if (!slave_reload.due) slave_reload.done = slave_reload.count;
+    return;
+  }
+  if (!slave_reload.due || age % slave_reload.at != 0) return;
+  if (slave_reload.test >= 2) {
+    int main_phase = 1 - (t->main_tap & 1);
+    if (!(slave_reload.sum[1 - main_phase] > slave_reload.sum[main_phase])) {
+      slave_reload.due = 0;
+      slave_reload.done = slave_reload.count;
+      return;
+    }
+  }
+  slave_reload.due = 0;
+  slave_reload.done++;
+  slave_reload.last = n;
+  first = (int)hek_field(m->ctrl, HEK_CTRL_FFE_MAIN_MASK, HEK_CTRL_FFE_MAIN_SHIFT);
+  second = first == HEK_FFE_TAPS - 1 ? first - 1 : first + 1;
+  t->main_tap = t->main_tap == first ? second : first;
+  for (i = 0; i < HEK_FFE_TAPS; i++) t->ffe[i] = i == t->main_tap ? 1.0 : 0.0;
+  if (t->main_tap >= 2) t->ffe[t->main_tap - 2] = slave_ffe.precursor;
+  if (slave_reload.dfe) {
+    for (i = 0; i <= HEK_DFE_TAPS; i++) t->dfe[i] = 0.0;
+  }
+  t->hold_first = n;
+  if (slave_reload.gears) t->age_first = n;
+}
+
 static void eq_symbol(struct hek_twin *t, long long n, int tag) {
   double z = 0.0;
   double q;
@@ -543,6 +621,7 @@ static void eq_symbol(struct hek_twin *t, long long n, int tag) {
   int d;
   int i;
   if (!t->eq_active || n < t->eq_first) return;
+  slave_reload_check(t, n);
   if (t->schedule.role == 0 && n == t->eq_first + master_hold()) main_tap_place(t);
   if (t->schedule.role == 0 && main_rule == HEK_TWIN_MAIN_RESTART) main_tap_restart(t, n);
   for (i = 0; i < HEK_FFE_TAPS; i++) z += t->ffe[i] * twin_r(t, n - i / 2, 1 - (i & 1));
@@ -621,6 +700,11 @@ static void on_converge_start(struct hek_model *m, void *user) {
   t->main_sum[0] = 0.0;
   t->main_sum[1] = 0.0;
   t->age_first = m->slot;
+  t->hold_first = m->slot;
+  slave_reload.done = 0;
+  slave_reload.due = 0;
+  slave_reload.last = -1;
+  slave_reload.checked_mse = -1.0;
   t->mse = HEK_MSE_MAX;
   memset(t->r_ring, 0, sizeof(t->r_ring));
   memset(t->d_ring, 0, sizeof(t->d_ring));
@@ -1177,6 +1261,18 @@ void hek_twin_timing_option(const char *key, double value) {
     timing.step_slots = (int)value;
   } else if (strcmp(key, "ffe_extra_shift") == 0) {
     timing.ffe_extra_shift = (int)value;
+  } else if (strcmp(key, "reload_at") == 0) {
+    slave_reload.at = (long long)value;
+  } else if (strcmp(key, "reload_count") == 0) {
+    slave_reload.count = (int)value;
+  } else if (strcmp(key, "reload_test") == 0) {
+    slave_reload.test = (int)value;
+  } else if (strcmp(key, "reload_gears") == 0) {
+    slave_reload.gears = (int)value;
+  } else if (strcmp(key, "reload_dfe") == 0) {
+    slave_reload.dfe = (int)value;
+  } else if (strcmp(key, "reload_limit") == 0) {
+    slave_reload.limit = value;
   } else {
     fprintf(stderr, "hek_twin: unknown timing option %s\n", key);
     abort();
@@ -1224,6 +1320,10 @@ long long hek_twin_detector_means(double mean[4], int restart) {
 }
 
 long long hek_twin_timing_closed_at(void) { return timing.closed_at; }
+
+long long hek_twin_reload_at(void) { return slave_reload.last; }
+
+double hek_twin_reload_mse(void) { return slave_reload.checked_mse; }
 
 long long hek_twin_detector_means_all(double *mean, int count, int restart) {
   long long symbols = timing.stat_count;

@@ -152,6 +152,21 @@ long long hek_twin_detector_means_all(double *mean, int count, int restart);
 /* first symbol at the tracking gain, -1 before */
 long long hek_twin_timing_closed_at(void);
 
+/* Slave-mode reload of the FFE, a study option: "reload_at" K (0 none), the
+   first check at m_c + K, then at m_c + 2K and so on for up to "reload_count"
+   reloads; "reload_test" 0 reloads when the mse after m_c + K - 4 is above
+   LOSS_THR, 1 when it is at or above DATA_THR ("reload_limit" above 0 stands
+   for either register), 2 when test 0 holds and the other phase's sum of
+   abs(r) over pairs m_c + K - 256 to m_c + K - 1 is the larger, 3 on that sum
+   alone; "reload_gears" 1 restarts the
+   gear ages with the equalizer hold, "reload_dfe" 0 keeps the DFE taps. The
+   unit tap moves to the other of FFE_MAIN and FFE_MAIN + 1 and the hold of
+   1,024 symbols starts again. hek_twin_reload_at gives the symbol of the
+   latest reload, -1 for none. */
+long long hek_twin_reload_at(void);
+/* the mse of the first check, -1 before it */
+double hek_twin_reload_mse(void);
+
 #ifdef __cplusplus
 }
 #endif
