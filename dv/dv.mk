@@ -138,6 +138,7 @@ mutants:
 #   make twin-tail JOBS=3      echo tail beyond the span, every cable, three seeds, PN seeds, offset, far end
 #   make twin-master JOBS=2    master-mode far-end phase sweep with the main-tap rule
 #   make twin-timing JOBS=4    slave timing loop, Mueller-Mueller against Gardner, c1000 at +-100 ppm
+#   make twin-acquire JOBS=3   slave acquisition over the far-end phase at m_c, with the FFE reload
 TWIN_DIR := $(BUILD)/twin
 TWIN_CFLAGS := -O2 -std=c11 -Wall -Wextra -Isw -Idv/c
 TWIN_LIB := dv/c/hek_channel.c $(wildcard dv/c/hek_model*.c) dv/c/hek_twin.c
@@ -163,7 +164,7 @@ $(TWIN_DIR)/%: dv/c/test/%.c $(TWIN_LIB) $(wildcard dv/c/*.h) sw/hek_regs.h
 	@mkdir -p $(dir $@)
 	$(DPI_CC) $(TWIN_CFLAGS) $(TWIN_LIB) $< -lm -o $@
 
-.PHONY: twin-tail twin-master twin-timing
+.PHONY: twin-tail twin-master twin-timing twin-acquire
 # Designs: no tail, the specified tail in fixed point, the same with its unit
 # state started cold at the window or with truncating decay shifts, its float
 # twin, and the one-pole least-squares bound from the cable table (best pole,
@@ -361,3 +362,38 @@ twin-timing: $(TWIN_DIR)/twin_study
 	    printf "twin-timing: every row present, Mueller-Mueller reached DATA with no symbol errors on all %d runs, " \
 	      "Gardner (rejected) reached DATA on %d of %d\n", total_mm, reached, total_gardner }' \
 	  $(TWIN_DIR)/timing.rows || status=1; exit $$status
+
+# Slave acquisition over the far-end phase at m_c (the far end's launch grid
+# is moved to each phase when CONVERGE begins), with the slave's FFE reload of
+# Timing recovery (TWIN_RELOAD empty runs without it). The model's CONVERGE
+# timeout and LOSS_THR are raised so that only the twin decides, and the
+# reload is given LOSS_THR's reset value as its limit. Every run must reach
+# DATA on the twin within TWIN_ACQUIRE_LIMIT symbols of m_c and make no
+# symbol error. Columns: cable, ppm, seed, far_phase, phase at m_c, the far
+# pulse's peak after our phase-0 sample in cycles, reload, end of
+# acquisition and DATA in symbols from m_c, slicer SNR over the first 2,000
+# DATA symbols, errors, checked symbols, the largest movement of the loop
+# phase in steps within 2,500 symbols from m_c + 7,000 on, the main tap at
+# the end and the mse of the check.
+TWIN_ACQUIRE_CABLES ?= short:1 short:2 short:3 short:4 c300_stub:1 c300_stub:2 c300_stub:3 c300_stub:4 \
+  c1000:1 c1000:2 c1000:3 c1000:4 c_tail:1 c_tail:2
+TWIN_ACQUIRE_PPMS ?= +100 -100
+TWIN_ACQUIRE_SYMBOLS ?= 20000
+TWIN_ACQUIRE_LIMIT ?= 20000
+TWIN_RELOAD ?= --timing reload_at=4096 --timing reload_test=2 --timing reload_limit=16384 --timing reload_gears=1
+twin-acquire: $(TWIN_DIR)/twin_study
+	@for run in $(TWIN_ACQUIRE_CABLES); do for ppm in $(TWIN_ACQUIRE_PPMS); do for phase in $(TWIN_PHASES); do \
+	  echo "$$run $$ppm $$phase" | tr ':' ' '; done; done; done \
+	| xargs -P $(JOBS) -L 1 sh -c 'timeout 600 $< --test slave --cable $$1 --seed $$2 --ppm $$3 --mc-phase $$4 \
+	    --symbols $(TWIN_ACQUIRE_SYMBOLS) --loop 1 --steps twin --follow twin \
+	    --write MSE_THR=0xFFFF1000 --write CONVERGE=0x00400AFF $(TWIN_RELOAD) | sed -n "s/^ACQ //p" | grep . \
+	    || echo "$$1 $$3 $$2 - $$4 failed"' sh > $(TWIN_DIR)/acquire.rows; \
+	sort -k1,1 -k2,2 -k3,3n -k5,5n $(TWIN_DIR)/acquire.rows; \
+	awk -v limit=$(TWIN_ACQUIRE_LIMIT) -v total=$$(( $(words $(TWIN_ACQUIRE_CABLES)) * $(words $(TWIN_ACQUIRE_PPMS)) * $(words $(TWIN_PHASES)) )) ' \
+	  NF != 15 || $$9 !~ /^-?[0-9]+$$/ { print "twin-acquire: failed or unparsed row: " $$0; bad++; next } \
+	  { rows++; if ($$9 > worst) { worst = $$9; worst_run = $$1 " " $$2 " seed " $$3 " phase " $$5 } \
+	    if ($$13 > move) { move = $$13; move_run = $$1 " " $$2 " seed " $$3 " phase " $$5 } } \
+	  $$9 < 0 || $$9 > limit || $$11 != 0 { print "twin-acquire: DATA at " $$9 ", " $$11 " errors on " $$1 " " $$2 " seed " $$3 " phase " $$5; bad++ } \
+	  END { printf "twin-acquire: %d of %d rows, slowest DATA %d (%s), largest movement %.1f steps (%s)\n", \
+	      rows, total, worst, worst_run, move, move_run; \
+	    if (bad || rows != total) { print "twin-acquire: FAILED with " bad " faults"; exit 1 } }' $(TWIN_DIR)/acquire.rows

@@ -37,6 +37,8 @@
 #define AFTER_WINDOW_LAST 16384
 #define ACTIVITY_WINDOW 256
 #define ENTRY_SYMBOLS 2000
+#define MOVE_FIRST 7000
+#define MOVE_WINDOW 2500
 /* two loud blocks end HOLD, as in the single-instance testbench, whose far
    end also starts at HOLD entry */
 #define MASTER_PEER 0x00024002u
@@ -81,6 +83,8 @@ static struct {
   int write_count;
   unsigned ctrl;
   unsigned data_gate;
+  double mc_phase;
+  double far_phase;
 } opt;
 
 static struct {
@@ -158,6 +162,9 @@ static struct {
   int *steps_log;
   long long steps_count;
 
+  /* far-end launch grid against our phase-0 instants at m_c, in symbols */
+  double phase_mc;
+
   /* far-end response at our sampling instants, by symbol lag and phase */
   double pulse[PULSE_LAGS][2];
   long long pulse_samples[2];
@@ -184,7 +191,7 @@ static void usage(void) {
           "  [--loop 0|1] [--symmetric PAIRS] [--hold N] [--trace N] [--pulse 0|1] [--cases DIR]\n"
           "  [--timing KEY=VALUE]... [--chan KEY=VALUE]... [--eq-hold N] [--sweep N] [--follow model|twin]\n"
           "  [--main-rule off|spec|earlier|restart] [--main-pairs N] [--main-hold N]\n"
-          "  [--steps both|twin] [--horizon N]\n"
+          "  [--steps both|twin] [--horizon N] [--mc-phase X]\n"
           "REG is a register name (EC_GEAR, FFE_GEAR, CTRL, ...) or a byte offset.\n");
   exit(2);
 }
@@ -229,6 +236,7 @@ static void parse_options(int argc, char **argv) {
   opt.main_pairs = HEK_TWIN_MAIN_PAIRS;
   opt.main_hold = HEK_TWIN_MASTER_HOLD;
   opt.hold = HEK_TWIN_LOOP_FIRST;
+  opt.mc_phase = -1.0;
   for (i = 1; i < argc; i++) {
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
     if (value == NULL) usage();
@@ -311,6 +319,9 @@ static void parse_options(int argc, char **argv) {
     } else if (strcmp(argv[i], "--horizon") == 0) {
       opt.horizon = atoll(value);
       if (opt.horizon < 0 || opt.horizon > MAX_SYMBOLS) usage();
+    } else if (strcmp(argv[i], "--mc-phase") == 0) {
+      opt.mc_phase = atof(value);
+      if (opt.mc_phase < 0.0 || opt.mc_phase >= 1.0) usage();
     } else if (strcmp(argv[i], "--eq-hold") == 0) {
       opt.eq_hold = atoll(value);
     } else if (strcmp(argv[i], "--chan") == 0) {
@@ -320,6 +331,7 @@ static void parse_options(int argc, char **argv) {
       memcpy(opt.chan_key[opt.chan_count], value, length);
       opt.chan_key[opt.chan_count][length] = '\0';
       opt.chan_value[opt.chan_count] = strtod(equal + 1, NULL);
+      if (strcmp(opt.chan_key[opt.chan_count], "far_phase") == 0) opt.far_phase = opt.chan_value[opt.chan_count];
       opt.chan_count++;
     } else if (strcmp(argv[i], "--trace") == 0) {
       opt.trace = atoll(value);
@@ -565,6 +577,15 @@ static void on_phase(long long slot, int phase) {
   }
   if (phase == HEK_PHASE_CONVERGE && sim.converge_slot < 0) {
     sim.converge_slot = slot;
+
+    /* The far end is silent until now, so its launch grid can be moved to
+       the phase asked for at m_c. It only ever moves later. */
+    if (opt.mc_phase >= 0.0) {
+      double shift = fmod(opt.mc_phase - hek_chan_far_offset() + 2.0, 1.0);
+      opt.far_phase += shift;
+      hek_chan_config("far_phase", opt.far_phase);
+    }
+    sim.phase_mc = hek_chan_far_offset();
     if (opt.follow_twin && opt.study != STUDY_PROBE_INIT) sim.end_slot = slot + 100000 + opt.symbols;
     if (opt.study == STUDY_PROBE_INIT) {
       sim.end_slot = slot + opt.symbols + opt.window;
@@ -1000,6 +1021,49 @@ static void report(void) {
   }
 }
 
+/* Acquisition row of the slave: the far-end phase at m_c (launch grid after
+   our phase-0 instant, and the far pulse's peak after it in clock cycles),
+   symbols from m_c to the FFE reload, the end of acquisition and DATA, the
+   slicer SNR over the first ENTRY_SYMBOLS DATA symbols and errors after DATA,
+   and the largest movement of the loop phase (net steps less the offset's
+   drift) within any MOVE_WINDOW symbols from m_c + MOVE_FIRST to the end,
+   the main tap at the end and the mse of the reload's first check. */
+static void print_acquisition(void) {
+  long long count = sim.steps_count;
+  long long to_data = sim.twin_data_slot >= 0 ? sim.twin_data_slot - sim.converge_slot : -1;
+  long long closed = hek_twin_timing_closed_at();
+  long long reload = hek_twin_reload_at();
+  double peak_cycles = fmod(sim.phase_mc + hek_chan_far_peak_delay(), 1.0) * CYCLES_PER_SYMBOL;
+  double entry_db = -999.0;
+  double move = 0.0;
+  long long errors = -1;
+  long long checked = 0;
+  long long i;
+  long long j;
+  if (opt.study != STUDY_SLAVE || sim.converge_slot < 0) return;
+  if (count < MOVE_FIRST + MOVE_WINDOW) {
+    printf("ACQ too few symbols (%lld)\n", count);
+    return;
+  }
+  for (i = MOVE_FIRST; i + MOVE_WINDOW <= count; i++) {
+    double start = loop_phase(i, sim.steps_log[i]);
+    for (j = i + 1; j < i + MOVE_WINDOW; j++) {
+      double away = fabs(loop_phase(j, sim.steps_log[j]) - start);
+      if (away > move) move = away;
+    }
+  }
+  if (to_data >= 0 && sim.last_symbol - sim.twin_data_slot + 1 >= 2 * SYNC_SYMBOLS) {
+    struct symbol_result twin = measure_symbols(sim.d_twin, sim.e_twin, sim.twin_data_slot, sim.last_symbol);
+    entry_db = span_snr_db(sim.e_twin, sim.twin_data_slot, sim.twin_data_slot + ENTRY_SYMBOLS - 1);
+    errors = twin.errors;
+    checked = twin.count - twin.unknown;
+  }
+  printf("ACQ %s %+.0f %d %.3f %.3f %.2f %lld %lld %lld %.2f %lld %lld %.1f %d %.0f\n", opt.cable_name, opt.ppm, opt.seed,
+         opt.far_phase, sim.phase_mc, peak_cycles, reload >= 0 ? reload - sim.converge_slot : -1,
+         closed >= 0 ? closed - sim.converge_slot : -1, to_data, entry_db, errors, checked, move,
+         hek_twin_main_tap(), hek_twin_reload_mse());
+}
+
 /* Pull-in of the slave's loop against the phase it ends at, and how far the
    phase moves in the master's main-tap window and in the 8,192 symbols after
    it. The final phase is the mean over the last FINAL_SYMBOLS of the run, so
@@ -1128,5 +1192,6 @@ int main(int argc, char **argv) {
   report();
   print_pulse();
   print_pull_in();
+  print_acquisition();
   return 0;
 }
