@@ -915,7 +915,8 @@ first CONVERGE slot, gear 0 applies while m - m_c < 2^DUR0, then gear 1 while
 m - m_c < 2^DUR0 + 2^DUR1, then gear 2 for good (the age counters saturate). Every LMS update uses the gear of
 the pair whose error drives it. In master mode the FFE and DFE gears count from
 m_c + 7,168 instead, so that they start at the same point after the equalizer hold
-as in slave mode (the EC gears still count from m_c). Updates of the hold are
+as in slave mode (the EC gears still count from m_c). A slave's reload (see
+Reload from half a symbol off) restarts its FFE and DFE gears at m_c + 4,096. Updates of the hold are
 skipped whatever their gear. Pairs of LOAD use the residual check shift
 ``CHECK_SHIFT`` for the EC.
 
@@ -956,8 +957,8 @@ The step is truncated towards zero, because a floor would bias every tap whose
 input is often negative while the error sign correlates with it.
 
 In slave mode (the attempt's ``ROLE`` is 1) the precursor taps f[i] with i < M, M the
-``FFE_MAIN`` read at m_c, take no update, and f[M - 2] starts at -3 * 2^13 (-3/32)
-instead of 0 when M >= 2. The timing loop then has something to hold on to: the
+``FFE_MAIN`` read at m_c (M' after a reload, see Timing recovery), take no update,
+and f[M - 2] starts at -3 * 2^13 (-3/32) instead of 0 when M >= 2. The timing loop then has something to hold on to: the
 Mueller-Mueller detector below locks the sampling phase where the first precursor at
 the slicer is zero, and an FFE that could adapt its precursor taps would zero it at
 any phase, so the phase would wander with the taps (see Timing recovery). The fixed
@@ -1026,8 +1027,8 @@ It is 256 pairs because 64 pairs picked the wrong phase on some seeds of the 1,0
 gears count from m_c + 7,168 (see Gears), so that the master adapts with the same
 schedule after its hold as a slave does.
 
-In slave mode the timing loop moves the sampling instant instead, and the main
-tap stays at M.
+In slave mode the timing loop moves the sampling instant instead. The main tap
+stays at M unless the slave's reload of Timing recovery moves it once.
 
 Timing recovery
 ---------------
@@ -1081,16 +1082,16 @@ m - m_c = 256, the switch after 1,024 symbols below ``GATE_THR`` and the tap of
 -3/32 were chosen in the double-precision twin. Over 128 runs (the 1,000 m cable on
 five channel seeds at eight far-end phases, and the short, tail and 300 m cables on
 two seeds at four phases, all at +100 and -100 ppm) every run reached DATA with no
-symbol error and at least 24.8 dB over its first 2,000 DATA symbols. Half of them
-entered DATA within 5,300 symbols of m_c and nine in ten within 13,700, but the
-slowest took 49,554, just past the CONVERGE timeout of 49,152 (the tail cable on
-seed 1 at far-end phase 0.75 and -100 ppm), so such a slave needs a retry.
-``make twin-timing`` runs part of this grid. Without the acquisition gain, 14 of
-the same 128 runs failed, 11 of them on the 1,000 m cable at -100 ppm, where the
-phase ran away.
+symbol error and at least 24.8 dB over its first 2,000 DATA symbols, but without
+the reload below the slowest took 49,554, just past the CONVERGE timeout of
+49,152. ``make twin-timing`` runs part of this grid. Without the acquisition gain,
+14 of the same 128 runs failed, 11 of them on the 1,000 m cable at -100 ppm, where
+the phase ran away. The reload's figures are those of ``make twin-acquire`` in
+Settings for two PHYs.
 
 In slave mode the FFE and DFE skip every update driven by err[k] with
-k - m_c < 1,024 (8,192 in master mode, above), and the gear ages count from m_c.
+k - m_c < 1,024 (8,192 in master mode, above), and the gear ages count from m_c,
+until a reload (below) restarts both.
 
 A write of ``HEK_STEP`` with REQUEST set requests one manual step in either mode,
 which is issued in slot cycle 2 of the first slot that starts at least two cycles
@@ -1099,6 +1100,59 @@ write with REQUEST clear does nothing and leaves a pending request as it is. Whe
 manual step is issued in a slot in which a loop step is due, the loop's step is
 lost. At most one step is issued per slot, and ``pi_dir_o`` holds its value until
 the next step.
+
+Reload from half a symbol off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the slave's main-tap sample starts about half a symbol from the pulse peak,
+most decisions are wrong and the mean of u is close to zero, so the loop has no
+restoring force and the phase can stay there for tens of thousands of symbols.
+We do not move the PI out of that point, because the slave's TX moves with it at
+the master. The FFE moves its main tap to the other phase instead, which shifts
+the effective sampling point by half a symbol, and the loop then pulls in from
+there as it does from m_c. The slave measures both phases over the 256 pairs
+before m_c + 4,096, as the master does before its own reload:
+
+    A_p = sum over n = m_c + 3,840 .. m_c + 4,095 of abs(r[n][p])     (20-bit unsigned)
+
+With M the ``FFE_MAIN`` read at m_c and p_M = 1 - (M mod 2), the FFE is reloaded
+when both of these hold:
+
+- the mse after symbol m_c + 4,092 is above ``LOSS_THR``, and
+- A_(1 - p_M) > A_(p_M).
+
+z[m] for m >= m_c + 4,096 then uses f[M'] = 2^18 with M' = M + 1 (M - 1 when M
+is 15), f[M' - 2] = -3 * 2^13 when M' >= 2, and every other tap 0. The DFE taps
+become 0 for the same symbol. From there on the taps f[i] with i < M' take no
+update, the FFE and DFE skip every update driven by err[k] with
+k - m_c < 5,120, and their gear ages count from m_c + 4,096. The decision and
+sample histories, the mse, the activity window, the good-symbol counter and the
+loop (integ, pacc and the count of symbols below ``GATE_THR``) carry on as they
+are. A tie, an mse at or below ``LOSS_THR``, or pair m_c + 4,095 outside
+CONVERGE leaves M. There is one check per attempt, so a reloaded slave is never
+moved back, and a later attempt starts again from ``FFE_MAIN``. The check does
+not depend on ``TIMING_FREEZE``, ``FFE_FREEZE`` or ``DFE_FREEZE`` (the reload
+loads the taps as the load at m_c does), and master mode keeps its own rule
+above.
+
+For example, with M = 3, an mse of 30,000 after symbol m_c + 4,092 against the
+default ``LOSS_THR`` of 16,384, A_0 = 60,000 and A_1 = 95,000, z[m_c + 4,096]
+uses f[4] = 2^18 and f[2] = -24,576, f[0] to f[3] stay fixed from then on, and
+the first FFE update is the one driven by err[m_c + 5,120], at gear 1 as after the
+hold that follows m_c.
+
+The mse alone is not enough. A slave that starts half a symbol off can escape
+on its own shortly before the check. In one twin run the loop had moved the
+phase by more than 0.4 symbol by m_c + 3,940, and the mse after m_c + 4,092 was
+still 18,358 while the sample already sat on the stronger phase. A reload on the
+mse alone threw it back, and it took 49,419 symbols. The amplitude test keeps
+such a slave, and the mse test keeps a slave whose eye is open at a phase where
+the other T/2 sample happens to be the larger. The check sits at m_c + 4,096
+because the mse does not separate the two cases earlier (at m_c + 2,048 it was
+above 16,384 in 90 of 112 twin runs, most of which then acquired without help),
+and because a reloaded slave's own pull-in must be over before the master's
+phase window at m_c + 7,936. The twin's figures are given in Settings for two
+PHYs.
 
 Phase machine
 -------------
@@ -1268,11 +1322,19 @@ the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
        probe and the slave's own quiet window
      - 65,536 > 37,117
    * - ``KP_SHIFT`` = 3 and ``KI_SHIFT`` = 13
-     - the slave acquired within the CONVERGE timeout in 127 of the 128 twin runs of
-       Timing recovery, and on the 1,000 m cable (80 runs) its phase moved by at most
-       0.14 symbol in the 8,192 symbols after the master's phase window, which opens
-       7,936 - 2d symbols after the master's first CONVERGE symbol reaches it. Other
-       gains were not measured with the acquisition gain
+     - with the reload of Timing recovery the slave entered DATA within 10,179
+       symbols of m_c in all 224 twin runs of ``make twin-acquire`` (the short,
+       300 m and 1,000 m cables on four channel seeds and the tail cable on two, at
+       eight far-end phases at m_c, +100 and -100 ppm), with no symbol error and at
+       least 24.48 dB over the first 2,000 DATA symbols. 18 runs reloaded, and its
+       loop phase moved by at most 6.5 steps (0.10 symbol) within any 2,500 symbols
+       from m_c + 7,000 on. Without the reload 15 of these runs took 24,057 to
+       49,601 symbols and moved by up to 43.9 steps after m_c + 7,000. On the
+       1,000 m cable (80 runs of the grid in Timing recovery, without the reload)
+       its phase moved by at most 0.14 symbol in the 8,192 symbols after the
+       master's phase window, which opens 7,936 - 2d symbols after the master's
+       first CONVERGE symbol reaches it. Other gains were not measured with the
+       acquisition gain
      - 3 = 3, 13 = 13
    * - ``FFE_MAIN`` >= 2 in slave mode
      - the slave's FFE has its fixed tap f[``FFE_MAIN`` - 2], without which the loop
@@ -1289,10 +1351,9 @@ the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
    * - L + 2^``SETTLE_EXP`` + 2^``HOLD_EXP`` + 256 * ``GATE_WINDOWS`` + 2,079 <= 60,000
      - a slave whose symbols are good from the end of its equalizer hold enters DATA
        within 60,000 symbols of its probe end (slot 32,863) even when its MSE gate
-       runs out. The symbols are good only once the timing loop has acquired, which
-       took up to 49,554 symbols after m_c in the twin (see Timing recovery), and the
-       gate then passes at its next window end, because the loop tracks only after
-       1,024 symbols below ``GATE_THR``
+       runs out. The symbols are good only once the timing loop has pulled in, and
+       every slave of ``make twin-acquire`` entered DATA within 10,179 symbols of
+       m_c, so the bound leaves a wide margin
      - 36,896 <= 60,000
 
 These orders then converge:
