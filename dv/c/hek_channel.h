@@ -121,6 +121,10 @@ double hek_chan_echo_tap(int k, int latency);
    a line with no far end (c1000_open) */
 double hek_chan_far_peak(void);
 
+/* far-end launch grid against our next phase-0 instant, in symbols from 0 to 1:
+   a far-end symbol is launched this far after one of our phase-0 instants */
+double hek_chan_far_offset(void);
+
 /* delay from a far-end launch to the largest magnitude of its response, in
    symbols on the table's T/64 grid */
 double hek_chan_far_peak_delay(void);
