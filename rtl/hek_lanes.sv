@@ -40,17 +40,9 @@ module hek_lanes
     logic signed [WordWidth-1:0] head;
     logic signed [WordWidth-1:0] base;
     logic signed [WordWidth-1:0] addend;
-    logic [WordWidth-1:0] low;
-    logic carry;
-    logic [WordWidth-2:0] generate_bits;
     logic [WordWidth-1:0] propagate_bits;
-    logic [WordWidth-1:0] carries;
-    logic top;
-    logic sign;
-    logic same;
+    logic signed [WordWidth:0] sum;
     logic overflow;
-    logic keep;
-    logic set;
     logic signed [WordWidth-1:0] tail;
     logic load;
     logic product;
@@ -70,30 +62,16 @@ module hek_lanes
         {WordWidth{lane_cmd_i.minus[lane]}}
     ));
 
-    // The carries are written out as a majority per bit, which synthesis maps to a faster
-    // chain than the one it builds for a plus operator.
-    assign generate_bits = base[WordWidth-2:0] & addend[WordWidth-2:0];
+    // A plain sum with one bit of headroom, saturated to 28 bits. Synthesis builds a
+    // smaller adder from it than from carries written out per bit, and the lanes have the
+    // time for it.
     assign propagate_bits = $unsigned(base ^ addend);
-    assign carries[0] = lane_cmd_i.minus[lane];
-    for (genvar bit_index = 0; bit_index < WordWidth - 1; bit_index++) begin : g_carry
-      assign carries[bit_index+1] = generate_bits[bit_index]
-          | (carries[bit_index] & (base[bit_index] | addend[bit_index]));
-    end
-    assign carry = carries[WordWidth-1];
-    assign low[WordWidth-2:0] = propagate_bits[WordWidth-2:0] ^ carries[WordWidth-2:0];
-    assign top = base[WordWidth-1] ^ addend[WordWidth-1] ^ carry;
-    assign low[WordWidth-1] = top;
-
-    // The sum's bits 28 and 27 (sign and top) come from the carry into the sign bit, so the
-    // saturation does not wait for a carry out.
-    assign same = base[WordWidth-1] == addend[WordWidth-1];
-    assign sign = same ? base[WordWidth-1] : !carry;
-    assign overflow = same && base[WordWidth-1] != carry;
-    assign keep = !overflow;
-    assign set = overflow && !sign;
-    assign tail[WordWidth-1] = overflow ? sign : low[WordWidth-1];
-    assign tail[WordWidth-2:0] = (low[WordWidth-2:0] & {(WordWidth - 1){keep}})
-        | {(WordWidth - 1){set}};
+    assign sum = (WordWidth + 1)'(base) + (WordWidth + 1)'(addend) + $signed(
+        (WordWidth + 1)'(lane_cmd_i.minus[lane])
+    );
+    assign overflow = sum[WordWidth] != sum[WordWidth-1];
+    assign tail = overflow ? {sum[WordWidth], {(WordWidth - 1) {!sum[WordWidth]}}}
+        : sum[WordWidth-1:0];
 
     // bank
     always_ff @(posedge clk_i) begin
@@ -119,8 +97,8 @@ module hek_lanes
     assign borrow[lane] = product && lane_cmd_i.minus[lane];
 
 `ifndef SYNTHESIS
-    // The wrap check compares with the sign of a plain sum rather than with the ALU's own
-    // carry logic, so that it stays independent of what it checks.
+    // The wrap check forms a sum of its own, so that it stays independent of what it
+    // checks.
     logic signed [WordWidth:0] exact_sum;
     assign exact_sum = (WordWidth + 1)'(base) + (WordWidth + 1)'(addend) + $signed(
         (WordWidth + 1)'(lane_cmd_i.minus[lane])
