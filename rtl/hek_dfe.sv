@@ -523,12 +523,11 @@ module hek_dfe
   assign pcs_rx_symbol_o = $unsigned(rx_symbol_q);
 
   // MSE
-  // Splitting the leak at bit 6 leaves one carry chain, and the borrow of the low
-  // bits gives the floor of the arithmetic shift.
+  // The leak is the arithmetic shift of the difference, as the specification writes it.
+  // Synthesis builds a smaller adder from it than from the leak split at bit 6.
 
   always_comb begin
     logic signed [SlicerWidth-ErrorShift-1:0] shifted;
-    logic borrow;
     shifted = (SlicerWidth - ErrorShift)'(error_cur >>> ErrorShift);
     if (shifted > (SlicerWidth - ErrorShift)'(ErrorMax)) begin
       error_small = ErrorMax;
@@ -538,10 +537,8 @@ module hek_dfe
       error_small = error_t'(shifted);
     end
     error_square = $unsigned(SquareWidth'(error_small * error_small));
-    borrow = error_square[LeakShift-1:0] < mse_q[LeakShift-1:0];
-    mse_sum = $signed((MseWidth + 2)'(mse_q) - (MseWidth + 2)'(mse_q[MseWidth-1:LeakShift]) +
-                      (MseWidth + 2)'(error_square[SquareWidth-1:LeakShift]) -
-                      (MseWidth + 2)'(borrow));
+    mse_sum = $signed((MseWidth + 2)'(mse_q)) +
+        ($signed((MseWidth + 2)'(error_square) - (MseWidth + 2)'(mse_q)) >>> LeakShift);
     mse_next = mse_sum[MseWidth-1:0];
   end
 
