@@ -40,7 +40,7 @@ module hek_lanes
     logic signed [WordWidth-1:0] head;
     logic signed [WordWidth-1:0] base;
     logic signed [WordWidth-1:0] addend;
-    logic [WordWidth-1:0] propagate_bits;
+    logic [WordWidth-1:HeadLsb] propagate_bits;
     logic signed [WordWidth:0] sum;
     logic overflow;
     logic signed [WordWidth-1:0] tail;
@@ -65,13 +65,13 @@ module hek_lanes
     // A plain sum with one bit of headroom, saturated to 28 bits. Synthesis builds a
     // smaller adder from it than from carries written out per bit, and the lanes have the
     // time for it.
-    assign propagate_bits = $unsigned(base ^ addend);
     assign sum = (WordWidth + 1)'(base) + (WordWidth + 1)'(addend) + $signed(
         (WordWidth + 1)'(lane_cmd_i.minus[lane])
     );
     assign overflow = sum[WordWidth] != sum[WordWidth-1];
-    assign tail = overflow ? {sum[WordWidth], {(WordWidth - 1) {!sum[WordWidth]}}}
-        : sum[WordWidth-1:0];
+    assign tail = $signed(
+        overflow ? {sum[WordWidth], {(WordWidth - 1) {!sum[WordWidth]}}} : sum[WordWidth-1:0]
+    );
 
     // bank
     always_ff @(posedge clk_i) begin
@@ -84,14 +84,14 @@ module hek_lanes
     end
 
     // Tree input, negated as ones' complement with the +1 counted in borrow. A product pass
-    // adds a zero operand, so the ALU's propagate bits are already the head with the lane's
-    // sign applied, and we take them from there instead of a second row of XOR gates.
+    // adds a zero operand, so base ^ addend is the head with the lane's sign applied.
+    assign propagate_bits = $unsigned(base[WordWidth-1:HeadLsb] ^ addend[WordWidth-1:HeadLsb]);
     assign product = lane_cmd_i.tree_op == TreeProduct
         && (lane_cmd_i.plus[lane] || lane_cmd_i.minus[lane]);
     assign selected = lane_cmd_i.tree_op == TreeSelect
         && lane_cmd_i.lane == LaneIndexWidth'(LaneIndex);
     assign term[lane] = TreeWidth'($signed(
-        (propagate_bits[WordWidth-1:HeadLsb] & {CoefWidth{product}})
+        (propagate_bits & {CoefWidth{product}})
         | (head[WordWidth-1:HeadLsb] & {CoefWidth{selected}})
     ));
     assign borrow[lane] = product && lane_cmd_i.minus[lane];
