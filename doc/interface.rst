@@ -1010,7 +1010,7 @@ A_(1 - p_M) > A_(p_M), the taps are reloaded as a unit tap at M' = M + 1 (M - 1 
 M is 15), else at M' = M, that is f[M'] = 2^18 and every other tap 0. z[m] for
 m >= m_c + 8,192 uses the reloaded taps. A tie keeps M. In master mode the FFE and
 DFE skip every update driven by err[k] with k - m_c < 8,192 (in slave mode 1,024,
-below), so nothing has adapted before the reload. For example, with M = 3 (phase 0),
+or 5,120 after a reload, below), so nothing has adapted before the reload. For example, with M = 3 (phase 0),
 A_0 = 80,000 and A_1 = 124,000, z[m_c + 8,192] uses f[4] = 2^18 on the phase-1
 samples r[m - 2][1].
 
@@ -1022,7 +1022,8 @@ which the master's equalizer never converged (slicer SNR near 9 dB). The window
 therefore closes a hold of 8,192 symbols. The slave has heard the master for
 7,936 - 2d symbols when the window opens (d the one-way delay, 7,856 on 1,000 m),
 and with the default loop gains its phase moved by at most 0.14 symbol in the
-8,192 symbols after the window in the double-precision twin (see Timing recovery).
+8,192 symbols after the window in the double-precision twin (80 runs on the 1,000 m
+cable, before the slave's reload of Timing recovery was added).
 It is 256 pairs because 64 pairs picked the wrong phase on some seeds of the 1,000 m cable in the double-precision twin. The master's FFE and DFE
 gears count from m_c + 7,168 (see Gears), so that the master adapts with the same
 schedule after its hold as a slave does.
@@ -1081,17 +1082,17 @@ its tracking gain, whose phase jitter is lower. The start of the loop at
 m - m_c = 256, the switch after 1,024 symbols below ``GATE_THR`` and the tap of
 -3/32 were chosen in the double-precision twin. Over 128 runs (the 1,000 m cable on
 five channel seeds at eight far-end phases, and the short, tail and 300 m cables on
-two seeds at four phases, all at +100 and -100 ppm) every run reached DATA with no
-symbol error and at least 24.8 dB over its first 2,000 DATA symbols, but without
-the reload below the slowest took 49,554, just past the CONVERGE timeout of
-49,152. ``make twin-timing`` runs part of this grid. Without the acquisition gain,
-14 of the same 128 runs failed, 11 of them on the 1,000 m cable at -100 ppm, where
-the phase ran away. The reload's figures are those of ``make twin-acquire`` in
-Settings for two PHYs.
+two seeds at four phases, all at +100 and -100 ppm), without the reload below,
+every run reached DATA with no symbol error and at least 24.8 dB over its first
+2,000 DATA symbols. The slowest took 49,554 symbols, just past the CONVERGE timeout
+of 49,152 (the tail cable at far-end phase 0.75 and -100 ppm), and the reload was
+added for such slow starts. ``make twin-timing`` runs part of this grid. Without the
+acquisition gain, 14 of the same 128 runs failed, 11 of them on the 1,000 m cable
+at -100 ppm, where the phase ran away.
 
 In slave mode the FFE and DFE skip every update driven by err[k] with
-k - m_c < 1,024 (8,192 in master mode, above), and the gear ages count from m_c,
-until a reload (below) restarts both.
+k - m_c < 1,024 (8,192 in master mode, above), and the gear ages count from m_c.
+A reload (below) moves both.
 
 A write of ``HEK_STEP`` with REQUEST set requests one manual step in either mode,
 which is issued in slot cycle 2 of the first slot that starts at least two cycles
@@ -1107,52 +1108,56 @@ Reload from half a symbol off
 When the slave's main-tap sample starts about half a symbol from the pulse peak,
 most decisions are wrong and the mean of u is close to zero, so the loop has no
 restoring force and the phase can stay there for tens of thousands of symbols.
-We do not move the PI out of that point, because the slave's TX moves with it at
-the master. The FFE moves its main tap to the other phase instead, which shifts
-the effective sampling point by half a symbol, and the loop then pulls in from
-there as it does from m_c. The slave measures both phases over the 256 pairs
-before m_c + 4,096, as the master does before its own reload:
+We do not move the PI out of that point, because the slave's TX would move with it
+at the master. The FFE moves its main tap to the other T/2 phase instead, which
+shifts the effective sampling point by half a symbol, and the loop pulls in from
+there. The slave measures both phases over the 256 pairs before m_c + 4,096, as
+the master does before its own reload:
 
     A_p = sum over n = m_c + 3,840 .. m_c + 4,095 of abs(r[n][p])     (20-bit unsigned)
 
-With M the ``FFE_MAIN`` read at m_c and p_M = 1 - (M mod 2), the FFE is reloaded
-when both of these hold:
+With M the ``FFE_MAIN`` read at m_c and p_M = 1 - (M mod 2), the slave's FFE is
+reloaded when all of these hold:
 
-- the mse after symbol m_c + 4,092 is above ``LOSS_THR``, and
-- A_(1 - p_M) > A_(p_M).
+- the mse after symbol m_c + 4,092 is at least 2^14 (16,384, a fixed value),
+- A_(1 - p_M) > A_(p_M), and
+- pair m_c + 4,096 is a CONVERGE pair.
 
 z[m] for m >= m_c + 4,096 then uses f[M'] = 2^18 with M' = M + 1 (M - 1 when M
-is 15), f[M' - 2] = -3 * 2^13 when M' >= 2, and every other tap 0. The DFE taps
-become 0 for the same symbol. From there on the taps f[i] with i < M' take no
-update, the FFE and DFE skip every update driven by err[k] with
-k - m_c < 5,120, and their gear ages count from m_c + 4,096. The decision and
-sample histories, the mse, the activity window, the good-symbol counter and the
-loop (integ, pacc and the count of symbols below ``GATE_THR``) carry on as they
-are. A tie, an mse at or below ``LOSS_THR``, or pair m_c + 4,095 outside
-CONVERGE leaves M. There is one check per attempt, so a reloaded slave is never
-moved back, and a later attempt starts again from ``FFE_MAIN``. The check does
-not depend on ``TIMING_FREEZE``, ``FFE_FREEZE`` or ``DFE_FREEZE`` (the reload
-loads the taps as the load at m_c does), and master mode keeps its own rule
-above.
+is 15), f[M' - 2] = -3 * 2^13 when M' >= 2, and every other tap 0, and q[m] for
+the same symbols uses DFE taps that start from 0. From then on the taps f[i] with
+i < M' take no update, and the equalizer hold ends at m - m_c = 5,120 instead of
+1,024: the FFE and DFE skip every update driven by err[k] with k - m_c < 5,120,
+their gear ages count from m_c + 4,096, and a symbol m >= m_c + 4,095 is past the
+hold (see CONVERGE and DATA) only when m - m_c >= 5,120. The decision and sample
+histories, the mse, the activity windows, the good-symbol counter and the loop
+(integ, pacc and the count of symbols below ``GATE_THR``) carry on, so a loop that
+already tracks keeps its tracking gain. A tie or an mse below 2^14 leaves M, and
+so does a phase other than CONVERGE at slot m_c + 4,096, in which case the
+equalizer stops as at the end of any CONVERGE. There is one check per attempt, so
+a reloaded slave is never moved back, and the next attempt starts again from
+``FFE_MAIN``. ``TIMING_FREEZE``, ``FFE_FREEZE`` and ``DFE_FREEZE`` do not take
+part, because the reload loads taps as the load at m_c does. Master mode keeps its
+own rule above.
 
-For example, with M = 3, an mse of 30,000 after symbol m_c + 4,092 against the
-default ``LOSS_THR`` of 16,384, A_0 = 60,000 and A_1 = 95,000, z[m_c + 4,096]
-uses f[4] = 2^18 and f[2] = -24,576, f[0] to f[3] stay fixed from then on, and
-the first FFE update is the one driven by err[m_c + 5,120], at gear 1 as after the
-hold that follows m_c.
+For example, with M = 3, an mse of 30,000 after symbol m_c + 4,092, A_0 = 60,000
+and A_1 = 95,000, z[m_c + 4,096] uses f[4] = 2^18 and f[2] = -24,576, f[0] to
+f[3] stay fixed from then on, and the first FFE update is the one driven by
+err[m_c + 5,120], at gear 1 as after the hold that follows m_c.
 
-The mse alone is not enough. A slave that starts half a symbol off can escape
-on its own shortly before the check. In one twin run the loop had moved the
-phase by more than 0.4 symbol by m_c + 3,940, and the mse after m_c + 4,092 was
-still 18,358 while the sample already sat on the stronger phase. A reload on the
-mse alone threw it back, and it took 49,419 symbols. The amplitude test keeps
-such a slave, and the mse test keeps a slave whose eye is open at a phase where
-the other T/2 sample happens to be the larger. The check sits at m_c + 4,096
-because the mse does not separate the two cases earlier (at m_c + 2,048 it was
-above 16,384 in 90 of 112 twin runs, most of which then acquired without help),
-and because a reloaded slave's own pull-in must be over before the master's
-phase window at m_c + 7,936. The twin's figures are given in Settings for two
-PHYs.
+The mse alone is not enough. A slave that starts half a symbol off can escape on
+its own shortly before the check. In one twin run the loop had moved the phase by
+more than 0.4 symbol by m_c + 3,940, and the mse after m_c + 4,092 was still 18,358
+while the sample already sat on the stronger phase. A reload on the mse alone threw
+it back, and it took 49,419 symbols. The amplitude test keeps such a slave, and the
+mse test keeps a slave whose eye is open at a phase where the other T/2 sample
+happens to be the larger. The check sits at m_c + 4,096 because the mse does not
+separate the two cases earlier (at m_c + 2,048 it was at least 16,384 in 90 of 112
+twin runs, most of which then acquired without help), and because the pull-in
+after a reload must be over before the master measures its own main tap, about
+8,000 symbols after the slave's m_c. A fixed threshold keeps the rule independent
+of ``LOSS_THR``, which firmware may set for link loss alone. The twin's figures are
+in the gains row of Settings for two PHYs.
 
 Phase machine
 -------------
@@ -1295,7 +1300,7 @@ and ``QUIET_TIMEOUT`` are the slave's settings in the first four rows, ``WIDTH``
 ``UNIT``, ``QUIET_BLOCKS``, ``PEER_BLOCKS`` and ``PEER_TIMEOUT`` the master's, and in
 the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
 ``KP_SHIFT``, ``KI_SHIFT``, ``FFE_MAIN`` and ``QUIET_TIMEOUT`` are the slave's and
-``CONV_TIMEOUT`` the master's, and the tenth row holds the slave's settings alone.
+``CONV_TIMEOUT`` the master's, and the last two rows hold the slave's settings alone.
 
 .. list-table::
    :header-rows: 1
@@ -1308,7 +1313,8 @@ the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
      - 35,072 >= 35,004
    * - 64 * ``PEER_BLOCKS`` < L + 32,891 + 2^``SETTLE_EXP`` + 1,024 + 192
      - the slave's CONVERGE faces a silent line for under 192 + 2d symbols, so its
-       AGC does not climb on silence (a recommendation, not needed to converge)
+       AGC does not climb on silence and its reload check (see Timing recovery)
+       measures the master's signal
      - 35,072 < 35,132
    * - 64 * ``SLAVE_QUIET`` > (2^``WIDTH`` - 1) * ``UNIT`` + 1 + 64 * (``QUIET_BLOCKS`` + 2) + 2d
      - a master that failed its own check probes again before the slave's window
@@ -1326,15 +1332,12 @@ the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
        symbols of m_c in all 224 twin runs of ``make twin-acquire`` (the short,
        300 m and 1,000 m cables on four channel seeds and the tail cable on two, at
        eight far-end phases at m_c, +100 and -100 ppm), with no symbol error and at
-       least 24.48 dB over the first 2,000 DATA symbols. 18 runs reloaded, and its
-       loop phase moved by at most 6.5 steps (0.10 symbol) within any 2,500 symbols
-       from m_c + 7,000 on. Without the reload 15 of these runs took 24,057 to
-       49,601 symbols and moved by up to 43.9 steps after m_c + 7,000. On the
-       1,000 m cable (80 runs of the grid in Timing recovery, without the reload)
-       its phase moved by at most 0.14 symbol in the 8,192 symbols after the
-       master's phase window, which opens 7,936 - 2d symbols after the master's
-       first CONVERGE symbol reaches it. Other gains were not measured with the
-       acquisition gain
+       least 24.48 dB over the first 2,000 DATA symbols. 18 of the runs reloaded.
+       From m_c + 7,000 on, the sampling phase against the far end's symbols (the
+       ppm trend taken out) moved by at most 6.5 steps (0.10 symbol) within any
+       2,500 symbols. Without the reload 15 of these runs took 24,057 to 49,601
+       symbols and moved by up to 43.9 steps. Other gains were not measured with
+       the acquisition gain
      - 3 = 3, 13 = 13
    * - ``FFE_MAIN`` >= 2 in slave mode
      - the slave's FFE has its fixed tap f[``FFE_MAIN`` - 2], without which the loop
@@ -1348,13 +1351,19 @@ the fifth row L and ``SETTLE_EXP`` are the master's. In the sixth to ninth rows
      - a slave that restarts while the master is still in CONVERGE waits in
        SEEK_QUIET until that CONVERGE times out
      - 65,536 > 49,296
-   * - L + 2^``SETTLE_EXP`` + 2^``HOLD_EXP`` + 256 * ``GATE_WINDOWS`` + 2,079 <= 60,000
-     - a slave whose symbols are good from the end of its equalizer hold enters DATA
-       within 60,000 symbols of its probe end (slot 32,863) even when its MSE gate
-       runs out. The symbols are good only once the timing loop has pulled in, and
-       every slave of ``make twin-acquire`` entered DATA within 10,179 symbols of
-       m_c, so the bound leaves a wide margin
-     - 36,896 <= 60,000
+   * - L + 2^``SETTLE_EXP`` + 2^``HOLD_EXP`` + 256 * ``GATE_WINDOWS`` + 6,175 <= 60,000
+     - a slave whose symbols are good from the end of its equalizer hold, which a
+       reload moves to m_c + 5,120, enters DATA within 60,000 symbols of its probe
+       end (slot 32,863) even when its MSE gate runs out. The symbols are good only
+       once the timing loop has pulled in, which took at most 10,179 symbols from
+       m_c in ``make twin-acquire``
+     - 40,992 <= 60,000
+   * - ``DATA_THR`` <= 15,360
+     - a slave whose mse after m_c + 4,092 calls for a reload has no good symbol
+       among m_c + 4,093 and 4,094, which are judged before the reload is known
+       (the mse falls by at most 1/64 per symbol), so it cannot enter DATA just
+       as its taps are reloaded
+     - 4,096 <= 15,360
 
 These orders then converge:
 
@@ -1416,7 +1425,8 @@ CONVERGE and DATA
 For each symbol m of a CONVERGE pair, the symbol is good when mse (after m) is below
 ``DATA_THR``, the latest activity window completed by m was active (a window that
 ends with m counts for m), and m is past the equalizer hold (m - m_c >= 1,024 in
-slave mode, 8,192 in master mode). DATA can therefore begin no earlier than slot
+slave mode, 8,192 in master mode, and 5,120 for m >= m_c + 4,095 after a slave's
+reload, see Timing recovery). DATA can therefore begin no earlier than slot
 m_c + 8,192 + 2^``HOLD_EXP`` + 2 in master mode. Without the last condition a master
 whose unit main tap already gives a low mse would pass decisions from an equalizer
 that does not adapt yet, and its reload would fall inside DATA. A good-symbol
