@@ -1793,7 +1793,10 @@ returns 0.
 An FFE or DFE word requested in CONVERGE or DATA is captured within two slots of the
 request, and one requested in another phase within 20 cycles. The exception is a DFE
 word requested in the last twelve cycles before the first CONVERGE slot m_c, or in
-the first two CONVERGE slots, which is captured by the end of slot m_c + 3. When the
+the first two CONVERGE slots, which is captured by the end of slot m_c + 3. A word
+requested around a slave's reload (see Timing recovery) is captured within the
+usual two slots and gives the value from before or after the reload, whichever
+the word held at capture. When the
 strobes stop in CONVERGE or DATA, the capture follows the FAIL that strobe loss
 brings. An FFE readback before the first CONVERGE slot after reset returns an
 unspecified value. The DFE taps are cleared eight cycles after reset, so a DFE
