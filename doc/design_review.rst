@@ -41,6 +41,13 @@ far end. It read the RTL's loop and decision timing but ran no RTL or model. The
 fourth column gives what the specification took, which for M1 and M2 is the
 acquisition gain.
 
+Rows A1 to A10 come from a review of the slave's FFE reload from half a symbol
+off (Timing recovery), by a reviewer who had not written it. The reviewer worked
+the window edges, the pipeline latencies, the phase leaving CONVERGE, the freeze
+bits, every ``FFE_MAIN`` from 0 to 15, readback and the documented start orders
+through the specification with small computations of its own, and read no RTL or
+model.
+
 Rows E1 to E12 come from a review of the echo tail's specification by a reviewer
 who had not written it. The reviewer worked each case by number against the
 specification, with the cable tables and small programs of its own, and read no
@@ -813,6 +820,83 @@ arithmetic, and figures in the fixes name the run that measured them.
      - A due step is issued in its slot whatever the phase, or in the first slot
        after the strobes resume.
      - ``make model-test``
+
+   * - A1
+     - The reload compared the mse with ``LOSS_THR``, which no relation bounds. With
+       ``LOSS_THR`` = 50,000 a slave half a symbol off (mse 25,000 to 48,000) is
+       never reloaded, and with 1,103 a slave whose eye is open is.
+     - major
+     - The mse after m_c + 4,092 is compared with the fixed value 2^14.
+     - ``slave_phase_0`` to ``slave_phase_7``, ``make model-test``
+   * - A2
+     - With ``LOSS_THR`` below ``DATA_THR`` a symbol can be good and call for a
+       reload, so DATA can begin at slot m_c + 4,096 to 4,098 on taps that were
+       just reloaded and do not adapt until err[m_c + 5,120].
+     - major (settings other than the defaults)
+     - A reload needs pair m_c + 4,096 to be a CONVERGE pair, symbols from
+       m_c + 4,095 on are past the hold only at m - m_c >= 5,120 after a reload,
+       and a relation row requires ``DATA_THR`` <= 15,360, so symbols 4,093 and
+       4,094 are not good when the reload is called for.
+     - ``make model-test``
+   * - A3
+     - "Past the equalizer hold" kept m - m_c >= 1,024 after a reload, so with
+       ``HOLD_EXP`` = 8 a reloaded slave could enter DATA at about m_c + 4,480,
+       before its equalizer adapts.
+     - moderate
+     - After a reload a symbol from m_c + 4,095 on is past the hold only when
+       m - m_c >= 5,120 (CONVERGE and DATA).
+     - ``make model-test``
+   * - A4
+     - An attempt that ends exactly at slot m_c + 4,096 (STOP, START, a spacing
+       violation, ``CONV_TIMEOUT`` = 4) left open whether readback shows the
+       reloaded taps.
+     - moderate
+     - The reload needs pair m_c + 4,096 to be a CONVERGE pair. Otherwise the
+       equalizer stops as at the end of any CONVERGE.
+     - ``make model-test``
+   * - A5
+     - The cycle at which ``LOSS_THR`` was sampled for the check was not given.
+     - moderate
+     - Gone with A1, the threshold is fixed.
+     - none, a text fix
+   * - A6
+     - DFE readback near the reload had no capture rule, so a request in slot
+       m_c + 4,095 could return the old b, 0, or come late.
+     - moderate
+     - A word requested around the reload is captured within the usual two slots
+       and gives its value from before or after the reload (Coefficient readback).
+     - none, a text fix. The model's readback check skips the cycles around a
+       coefficient change, as for every LMS update
+   * - A7
+     - The gains row no longer gave the quantity the master's window depends on,
+       and its movement figure did not say that the ppm trend was taken out.
+     - moderate
+     - The row gives the movement against the far end's symbols with the trend
+       taken out, from m_c + 7,000 on, and the 0.14-symbol figure of Main tap in
+       master mode says it was measured before the reload. The two-block lines
+       ``order_drawn_*`` run the master against a slave that reloads.
+     - ``make twin-acquire``, ``order_drawn_*``
+   * - A8
+     - The check assumes that the master's signal has arrived by m_c + 3,840, but
+       the row that keeps the slave's silent start short was only a
+       recommendation. With ``PEER_BLOCKS`` = 700 the window falls on silence.
+     - moderate
+     - That row is a relation now, and it names the reload check.
+     - none, a relation row
+   * - A9
+     - Wording: the twin figures of Timing recovery read as if every run had the
+       reload, and "in slave mode 1,024" in Main tap in master mode left out the
+       reload.
+     - minor
+     - Reworded.
+     - none, a text fix
+   * - A10
+     - After a reload the loop's gain was not stated, and the 60,000-symbol row
+       assumed a hold that ends at m_c + 1,024.
+     - minor
+     - The loop carries on with its gain, and the row's constant is 6,175 for a
+       hold that ends at m_c + 5,120 (40,992 <= 60,000 with the defaults).
+     - none, a relation row
 
 The review of rows H1 to H8 also checked cases that held. The master transmits the PCS symbols
 throughout CONVERGE, and its TX does not depend on its equalizer, so the reload at
