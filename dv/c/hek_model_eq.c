@@ -37,6 +37,10 @@ void hek_m_eq_start(struct hek_model *m) {
   m->main_tap = main_tap;
   m->phase_sum[0] = 0;
   m->phase_sum[1] = 0;
+  m->update_hold = eq_hold(m);
+  m->gear_start = m->role == 0 ? HEK_GEAR_OFFSET_MASTER : 0;
+  m->reload_mse = 0;
+  m->reloaded = 0;
   for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
   if (m->role == 1 && main_tap >= 2) set_ffe(m, main_tap - 2, HEK_FFE_PRECURSOR);
   for (i = 1; i <= HEK_DFE_TAPS; i++) set_dfe(m, i, 0);
@@ -67,6 +71,11 @@ void hek_m_eq_start(struct hek_model *m) {
   if (m->hooks.converge_start) m->hooks.converge_start(m, m->hooks.user);
 }
 
+/* Symbol after the window that measures the two T/2 phases, from m_c */
+static long long measure_end(const struct hek_model *m) {
+  return m->role == 0 ? HEK_EQ_HOLD_MASTER : HEK_RELOAD_AT;
+}
+
 /* Master mode: at the end of the equalizer's hold, move the unit main tap to
    the T/2 phase that was stronger over its last 256 pairs. Even taps take
    phase 1, odd taps phase 0. */
@@ -76,6 +85,23 @@ static void master_main_tap(struct hek_model *m) {
   int i;
   if (m->phase_sum[1 - own] > m->phase_sum[own]) main_tap = main_tap == 15 ? 14 : main_tap + 1;
   for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
+}
+
+/* Slave mode, after pair m_c + 4095: reload the FFE half a symbol over when
+   the mse showed a closed eye and the other phase was stronger, and start
+   the equalizer's hold and gears again. */
+static void slave_reload(struct hek_model *m, int tag) {
+  int own = 1 - (m->main_tap & 1);
+  int main_tap = m->main_tap == 15 ? 14 : m->main_tap + 1;
+  int i;
+  if (!m->reload_mse || tag != PH_CONVERGE || !(m->phase_sum[1 - own] > m->phase_sum[own])) return;
+  for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
+  if (main_tap >= 2) set_ffe(m, main_tap - 2, HEK_FFE_PRECURSOR);
+  for (i = 1; i <= HEK_DFE_TAPS; i++) set_dfe(m, i, 0);
+  m->main_tap = main_tap;
+  m->update_hold = HEK_RELOAD_HOLD;
+  m->gear_start = HEK_RELOAD_AT;
+  m->reloaded = 1;
 }
 
 /* FFE, DFE and slicer for symbol n, when its pair is complete */
@@ -126,20 +152,22 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
     m->activity = 0;
   }
 
-  /* phase strength for the master's main tap, which z[n] above did not see yet */
-  if (m->role == 0 && n - m->eq_first >= HEK_EQ_HOLD_MASTER - HEK_MEASURE_PAIRS &&
-      n - m->eq_first < HEK_EQ_HOLD_MASTER) {
+  /* phase strength for the main tap, which z[n] above did not see yet */
+  if (n - m->eq_first >= measure_end(m) - HEK_MEASURE_PAIRS && n - m->eq_first < measure_end(m)) {
     int p;
     for (p = 0; p < 2; p++) {
       int32_t r = hek_m_eq_r(m, n, p);
       m->phase_sum[p] += r < 0 ? -(int64_t)r : r;
     }
-    if (n - m->eq_first == HEK_EQ_HOLD_MASTER - 1) master_main_tap(m);
+    if (n - m->eq_first == measure_end(m) - 1) {
+      if (m->role == 0) master_main_tap(m);
+      else slave_reload(m, tag);
+    }
   }
 }
 
-/* Symbol n against DATA_THR, LOSS_THR, ACT_MIN, the gate and the timing loop's
-   acquisition, at slot start n + 3. The specification leaves the cycle in slot
+/* Symbol n against DATA_THR, LOSS_THR, ACT_MIN, the gate, the timing loop's
+   acquisition and the slave's reload, at slot start n + 3. The specification leaves the cycle in slot
    n + 2 open, and we take its last one, the strobe cycle whose settings this
    slot start uses anyway. */
 void hek_m_eq_judge(struct hek_model *m, long long n) {
@@ -150,6 +178,10 @@ void hek_m_eq_judge(struct hek_model *m, long long n) {
                      hek_field(m->data_gate, HEK_DATA_GATE_THR_MASK, HEK_DATA_GATE_THR_SHIFT));
   window_end = m->window_ring[ring(n)] >= 0;
   data = m->data_ring[ring(n)];
+  if (m->role == 1 && n - m->eq_first == HEK_RELOAD_MSE) {
+    uint32_t loss_thr = hek_field(m->mse_thr, HEK_MSE_THR_LOSS_THR_MASK, HEK_MSE_THR_LOSS_THR_SHIFT);
+    m->reload_mse = (uint32_t)m->mse_ring[ring(n)] > loss_thr;
+  }
   if (window_end) {
     uint32_t act_min = hek_field(m->converge, HEK_CONVERGE_ACT_MIN_MASK, HEK_CONVERGE_ACT_MIN_SHIFT);
     m->window_done = 1;
@@ -171,13 +203,13 @@ void hek_m_eq_judge(struct hek_model *m, long long n) {
 static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) {
   int sign = hek_sgn(m->err_ring[ring(k)]);
   long long age = k - m->eq_first;
-  int held = age < eq_hold(m);
-  long long gear_age = m->role == 0 ? age - HEK_GEAR_OFFSET_MASTER : age;
+  int held = age < m->update_hold;
+  long long gear_age = age - m->gear_start;
   int i;
   if (dfe_on) m->dfe_done = k;
   if (ffe_on && !held && !(m->ctrl & HEK_CTRL_FFE_FREEZE_MASK) && sign != 0) {
     int shift = hek_m_gear_shift(m->ffe_gear, gear_age);
-    /* the slave's precursor taps stay where m_c put them */
+    /* the slave's precursor taps stay where m_c or the reload put them */
     for (i = m->role == 1 ? m->main_tap : 0; i < HEK_FFE_TAPS; i++) {
       int32_t u = hek_m_eq_r(m, k - i / 2, 1 - (i & 1));
       int32_t step = (u < 0 ? -u : u) >> shift;

@@ -85,6 +85,11 @@ enum {
 #define HEK_TIMING_WAIT 4
 #define HEK_ARM_BLOCKS 512
 #define HEK_MEASURE_PAIRS 256
+/* a slave's reload: the symbol whose z takes the new taps, and the end of its new hold, from m_c */
+#define HEK_RELOAD_AT 4096
+#define HEK_RELOAD_HOLD (HEK_RELOAD_AT + HEK_EQ_HOLD)
+/* the reload's mse is the one after symbol m_c + 4092 */
+#define HEK_RELOAD_MSE (HEK_RELOAD_AT - 4)
 /* f[FFE_MAIN - 2] of a slave at m_c, -3/32 in Q1.18 */
 #define HEK_FFE_PRECURSOR (-3 * (1 << 13))
 
@@ -371,6 +376,12 @@ struct hek_model {
   unsigned char gate_ring[HEK_EQ_RING];
   int main_tap;
   int64_t phase_sum[2];
+  /* FFE and DFE updates: the hold and the origin of the gear ages, from m_c */
+  long long update_hold;
+  long long gear_start;
+  /* slave reload: the mse test passed, and the FFE reloaded */
+  int reload_mse;
+  int reloaded;
 
   /* coefficient readback */
   int coef_pending;
