@@ -103,6 +103,8 @@ static long long step_at[STEP_KEEP];
 static int step_dir[STEP_KEEP];
 static long long step_count;
 static double far_precursor;
+/* pair with a pulse of twice the amplitude on phase 0, and the next one with a pulse on phase 1 */
+static long long far_pulse_pair;
 
 static double uniform(void) {
   rng_state ^= rng_state << 13;
@@ -172,6 +174,16 @@ static int sample_value(long long n, int p) {
     } else {
       value += far_amplitude * (far_symbol + far_precursor * far_next);
     }
+  }
+  /* the same symbol on both phases */
+  if (far == 4) {
+    if (p == 0) {
+      far_symbol = (int)(uniform() * 3.0) - 1;
+      if (far_count < MAX_SLOTS) far_sent[far_count++] = far_symbol;
+    }
+    value += far_amplitude * far_symbol;
+    if (n == far_pulse_pair && p == 0) value += 2.0 * far_amplitude;
+    if (n == far_pulse_pair + 1 && p == 1) value += far_amplitude;
   }
   if (far == 2) {
     if (p == 0) {
@@ -367,6 +379,7 @@ static void start_over(void) {
   memset(est_of, 0, sizeof(est_of));
   step_count = 0;
   far_precursor = 3.0 / 32.0;
+  far_pulse_pair = -10;
   rng_state = 0x9E3779B97F4A7C15ull;
   keep_eq = 0;
   eqin_count = 0;
@@ -3843,6 +3856,286 @@ static void test_tail_lms(void) {
         hek_model_tail_gain(1), hek_model_tail_state(0), hek_model_tail_state(1));
 }
 
+/* The slave's reload half a symbol over, worked out from the rule. The slave
+   hears the far end of far_line() with a main tap on either phase, or with
+   mode 4 the same symbol on both phases. */
+#define RELOAD_AT 4096
+#define RELOAD_HOLD 5120
+#define RELOAD_MSE 4092
+#define RELOAD_WINDOW 256
+
+enum reload_case {
+  RELOAD_DONE,
+  RELOAD_MSE_AT_LOSS,
+  RELOAD_TAP_15,
+  RELOAD_TIE,
+  RELOAD_MASTER,
+  RELOAD_DATA_AT_4095,
+  RELOAD_DATA_AT_4096,
+  RELOAD_FROZEN,
+  RELOAD_WINDOW_EDGES
+};
+
+static const struct {
+  const char *name;
+  int role;
+  int main_tap;
+  int far_mode;
+  int loss_below; /* LOSS_THR is the mse after m_c + 4092 less this */
+  int data_slot;  /* DATA entry expected there, or 0 for none */
+  int reload;
+} reload_cases[] = {
+    {"reload", 1, 3, 3, 1, 0, 1},
+    {"mse at LOSS_THR", 1, 3, 3, 0, 0, 0},
+    {"FFE_MAIN 15", 1, 15, 3, 1, 0, 1},
+    {"tie", 1, 3, 4, 1, 0, 0},
+    {"master", 0, 3, 2, 1, 0, 0},
+    {"pair m_c + 4095 in DATA", 1, 3, 3, 1, RELOAD_AT - 1, 0},
+    {"DATA from pair m_c + 4096", 1, 3, 3, 1, RELOAD_AT, 1},
+    {"freezes set", 1, 3, 3, 1, 0, 1},
+    {"window edges", 1, 3, 4, 1, 0, 1},
+};
+
+/* z[m] and q[m] from the words in force for symbol m */
+static int z_by_hand(const int *f, long long mc, long long m) {
+  long long sum = 0;
+  int i;
+  for (i = 0; i < 16; i++) sum += floor_shift(f[i], 6) * tap_input(mc, m, i);
+  return (int)clamp_signed(floor_shift(sum, 12), 14, &(long long){0});
+}
+
+static int q_by_hand(int z, const int *b, long long mc, long long m) {
+  long long sum = 16LL * z;
+  int i;
+  for (i = 1; i <= 48; i++) sum -= (long long)b[i - 1] * (m - i >= mc ? d_of[m - i] : 0);
+  return (int)clamp_signed(sum, 20, &(long long){0});
+}
+
+/* the mse after symbol last, from the slicer errors since m_c */
+static long long mse_by_hand(long long mc, long long last) {
+  long long mse = (1 << 20) - 1;
+  long long m;
+  for (m = mc; m <= last; m++) {
+    long long e = clamp_signed(floor_shift(err_of[m], 4), 11, &(long long){0});
+    mse += floor_shift(e * e - mse, 6);
+    if (mse < 0) mse = 0;
+    if (mse > (1 << 20) - 1) mse = (1 << 20) - 1;
+  }
+  return mse;
+}
+
+/* the taps of a reload to tap main_tap, as m_c loads them in slave mode */
+static int reload_taps(int main_tap) { return taps_at_start(main_tap, 1); }
+
+static void test_reload(enum reload_case variant) {
+  const char *name = reload_cases[variant].name;
+  const int role = reload_cases[variant].role;
+  const int main_tap = reload_cases[variant].main_tap;
+  const int moved = main_tap == 15 ? 14 : main_tap + 1;
+  const int own = 1 - (main_tap & 1);
+  const struct eq_setup setup = {.role = role,
+                                 .main_tap = main_tap,
+                                 .noise = reload_cases[variant].far_mode == 4 ? 0.0 : 2.0,
+                                 .far_amplitude = 100.0,
+                                 .open_check = 1,
+                                 .agc = 0x012C4010u};
+  /* DATA_THR 0 keeps CONVERGE going, unless a DATA entry is planned */
+  const unsigned data_thr = 0u;
+  const long long data_slot = reload_cases[variant].data_slot;
+  unsigned ctrl = ((unsigned)main_tap << 12) | 0x100u | (unsigned)role;
+  struct eq_words before;
+  struct eq_words after;
+  long long a[2] = {0, 0};
+  long long mse;
+  long long loss_thr;
+  long long mc;
+  long long m;
+  long long s;
+  int expected;
+  int reloaded;
+  int f[16];
+  int b[48];
+  int missing = 0;
+  int bad = 0;
+
+  equalizer_setup(&setup);
+  if (reload_cases[variant].far_mode == 4) {
+    /* no offset or echo, and a frozen EC, so both phases give the same r */
+    offset = 0.0;
+    echo[0] = 0.0;
+    ctrl |= HEK_CTRL_EC_FREEZE_MASK | HEK_CTRL_FFE_FREEZE_MASK | HEK_CTRL_DFE_FREEZE_MASK;
+  }
+  if (variant == RELOAD_FROZEN) {
+    ctrl |= HEK_CTRL_FFE_FREEZE_MASK | HEK_CTRL_DFE_FREEZE_MASK | HEK_CTRL_TIMING_FREEZE_MASK;
+  }
+  write_reg(HEK_MSE_THR, 0xFFFF0000u | data_thr);
+  /* HOLD_EXP 0 and a gate that expires at once: DATA from slot m0 + 3 */
+  write_reg(HEK_CONVERGE, 0x00000030u);
+  write_reg(GATE_ADDR, 0x00000000u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  if (role == 1) stand_in_probe();
+  run_until_phase(role == 1 ? 4 : 9, 4000000);
+  if (role == 0) write_reg(HEK_RESID, 0x00700040u);
+  far_on = reload_cases[variant].far_mode == 4 ? 4 : far_line(role);
+  if (ctrl & (HEK_CTRL_EC_FREEZE_MASK | HEK_CTRL_FFE_FREEZE_MASK)) write_reg(HEK_CTRL, ctrl);
+  run_until_phase(5, 4000000);
+  CHECK(hek_model_phase() == 5, "reload, %s: no CONVERGE", name);
+  mc = phase_start[5];
+  /* The phases tie but for pair m_c + 3839, stronger on phase 0, and pair
+     m_c + 3840, on phase 1, so that a window one pair early or late gives no reload. */
+  if (variant == RELOAD_WINDOW_EDGES) far_pulse_pair = mc + RELOAD_AT - RELOAD_WINDOW - 1;
+
+  /* LOSS_THR against the mse after m_c + 4092, written before slot m_c + 4094 */
+  run_to_slot(mc + RELOAD_MSE + 1);
+  mse = mse_by_hand(mc, mc + RELOAD_MSE);
+  CHECK(mse == hek_model_mse(), "reload, %s: mse after m_c + 4092 is %d, ours %lld", name, hek_model_mse(),
+        mse);
+  loss_thr = mse - reload_cases[variant].loss_below;
+  CHECK(loss_thr >= 0 && loss_thr <= 0xFFFF, "reload, %s: mse %lld out of the range of LOSS_THR", name, mse);
+  write_reg(HEK_MSE_THR, ((unsigned)loss_thr << 16) | data_thr);
+  if (data_slot != 0) {
+    /* symbol s - 2 is judged in slot s, the first good one, so DATA begins at slot s + 1 */
+    run_to_slot(mc + data_slot - 1);
+    run(3);
+    write_reg(HEK_MSE_THR, ((unsigned)loss_thr << 16) | 0xFFFFu);
+  }
+  run_to_slot(mc + RELOAD_AT - 1);
+  take_words(&before);
+  run_to_slot(mc + RELOAD_AT);
+  take_words(&after);
+  run_to_slot(mc + RELOAD_AT + 2);
+
+  for (m = mc + RELOAD_AT - RELOAD_WINDOW; m < mc + RELOAD_AT; m++) {
+    if (eq_seen[m] != 3) missing++;
+    a[0] += abs(eq_r[m][0]);
+    a[1] += abs(eq_r[m][1]);
+  }
+  if (variant == RELOAD_WINDOW_EDGES) {
+    long long early = a[1] - a[0] + abs(eq_r[mc + RELOAD_AT - RELOAD_WINDOW - 1][1]) -
+                      abs(eq_r[mc + RELOAD_AT - RELOAD_WINDOW - 1][0]) - abs(eq_r[mc + RELOAD_AT - 1][1]) +
+                      abs(eq_r[mc + RELOAD_AT - 1][0]);
+    long long late = a[1] - a[0] - abs(eq_r[mc + RELOAD_AT - RELOAD_WINDOW][1]) +
+                     abs(eq_r[mc + RELOAD_AT - RELOAD_WINDOW][0]);
+    printf("reload, %s: A_1 - A_0 %lld, %lld a pair early, %lld a pair late\n", name, a[1] - a[0], early, late);
+    CHECK(early <= 0 && late <= 0, "reload, %s: the shifted windows also favour phase 1", name);
+  }
+  expected = role == 1 && mse > loss_thr && a[1 - own] > a[own] && slot_phase[mc + RELOAD_AT - 1] == 5;
+  reloaded = reload_taps(moved);
+  printf("reload, %s: mse %lld against LOSS_THR %lld, A_0 %lld, A_1 %lld, pair m_c + 4095 in phase %d, main tap %d"
+         " for z[m_c + 4096]\n",
+         name, mse, loss_thr, a[0], a[1], slot_phase[mc + RELOAD_AT - 1], reloaded ? moved : main_tap);
+  CHECK(missing == 0, "reload, %s: %d pairs of the window without both inputs", name, missing);
+  CHECK(expected == reload_cases[variant].reload, "reload, %s: the case is not met", name);
+  CHECK(reloaded == expected, "reload, %s: taps at slot m_c + 4096 %s the reload's", name,
+        reloaded ? "are" : "are not");
+  if (data_slot != 0) {
+    CHECK(phase_start[6] == mc + data_slot && slot_phase[mc + RELOAD_AT] == 6,
+          "reload, %s: DATA from slot m_c + %lld", name, phase_start[6] - mc);
+  } else {
+    CHECK(slot_phase[mc + RELOAD_AT] == 5, "reload, %s: slot m_c + 4096 in phase %d", name,
+          slot_phase[mc + RELOAD_AT]);
+  }
+
+  /* z[m_c + 4096] and q[m_c + 4096] on the words of slot m_c + 4096 */
+  CHECK(z_of[mc + RELOAD_AT] == z_by_hand(after.ffe, mc, mc + RELOAD_AT) &&
+            q_of[mc + RELOAD_AT] == q_by_hand(z_of[mc + RELOAD_AT], after.dfe, mc, mc + RELOAD_AT),
+        "reload, %s: z %d q %d of m_c + 4096 not from the words of its slot", name, z_of[mc + RELOAD_AT],
+        q_of[mc + RELOAD_AT]);
+
+  /* Without a reload, err[m_c + 4093] moves the words as before. A master
+     holds them to m_c + 8192, and frozen words stay. */
+  if (!expected) {
+    memcpy(f, before.ffe, sizeof(f));
+    memcpy(b, before.dfe, sizeof(b));
+    if (role == 1 && !(ctrl & HEK_CTRL_FFE_FREEZE_MASK)) {
+      ffe_step(f, mc, mc + RELOAD_AT - 3, DEFAULT_GEARS, RELOAD_AT - 3, main_tap);
+      dfe_step(b, mc, mc + RELOAD_AT - 3, DEFAULT_GEARS, RELOAD_AT - 3);
+    }
+    CHECK(words_match(f, after.ffe, 16) && words_match(b, after.dfe, 48),
+          "reload, %s: words at slot m_c + 4096 are not those of the update by err[m_c + 4093]", name);
+    CHECK(role == 0 || !words_match(before.ffe, after.ffe, 16) || (ctrl & HEK_CTRL_FFE_FREEZE_MASK),
+          "reload, %s: err[m_c + 4093] moved no FFE word", name);
+    if (role == 0) CHECK(taps_at_start(main_tap, 0), "reload, master: taps moved at m_c + 4096");
+    return;
+  }
+
+  /* the reloaded words hold through the update by err[m_c + 5119], and q takes no DFE */
+  for (s = mc + RELOAD_AT; s <= mc + RELOAD_HOLD + 2; s++) {
+    run_to_slot(s);
+    if (!hek_m_eq_phase(slot_phase[s])) break;
+    if (!reload_taps(moved)) bad++;
+  }
+  for (m = mc + RELOAD_AT; m < s && eq_seen[m] == 3; m++) {
+    if (z_of[m] != start_z(mc, m, moved, 1) || q_of[m] != (int)clamp_signed(16LL * z_of[m], 20, &(long long){0})) {
+      bad++;
+    }
+  }
+  CHECK(bad == 0, "reload, %s: %d slots or symbols from m_c + 4096 to m_c + %lld off the reloaded words", name,
+        bad, s - 1 - mc);
+  if (data_slot != 0) {
+    printf("reload, %s: reloaded words for z and q from m_c + 4096 to m_c + %lld, phase %d at slot m_c + %lld\n",
+           name, m - 1 - mc, hek_model_phase(), s - mc);
+    CHECK(m >= mc + RELOAD_AT + 2, "reload, %s: symbols in DATA after the reload end at m_c + %lld", name,
+          m - 1 - mc);
+    return;
+  }
+  if (ctrl & HEK_CTRL_FFE_FREEZE_MASK) {
+    CHECK(s == mc + RELOAD_HOLD + 3 && reload_taps(moved), "reload, %s: words moved after the hold", name);
+    return;
+  }
+
+  /* Every update from err[m_c + 5120] on, in the gear of k - m_c - 4096,
+     with the taps below the new main tap fixed: gear 1 from 5120, gear 2
+     from 9216. */
+  run_to_slot(mc + RELOAD_HOLD + 2);
+  take_words(&before);
+  {
+    long long wrong_ffe = -1;
+    long long wrong_dfe = -1;
+    long long gear_moves[3] = {0, 0, 0};
+    const long long last = RELOAD_AT + 1024 + 4096 + 64;
+    int first_moved;
+    for (s = mc + RELOAD_HOLD + 3; s <= mc + last + 3; s++) {
+      long long k = s - 3;
+      run_to_slot(s);
+      take_words(&after);
+      memcpy(f, before.ffe, sizeof(f));
+      memcpy(b, before.dfe, sizeof(b));
+      ffe_step(f, mc, k, DEFAULT_GEARS, k - mc - RELOAD_AT, moved);
+      dfe_step(b, mc, k, DEFAULT_GEARS, k - mc - RELOAD_AT);
+      if (wrong_ffe < 0 && !words_match(f, after.ffe, 16)) wrong_ffe = k - mc;
+      if (wrong_dfe < 0 && !words_match(b, after.dfe, 48)) wrong_dfe = k - mc;
+      if (!words_match(before.ffe, after.ffe, 16)) gear_moves[gear_index(DEFAULT_GEARS, k - mc - RELOAD_AT)]++;
+      if (s == mc + RELOAD_HOLD + 3) {
+        first_moved = !words_match(before.ffe, after.ffe, 16) && !words_match(before.dfe, after.dfe, 48);
+        CHECK(first_moved, "reload, %s: err[m_c + 5120] moved no FFE or no DFE word", name);
+      }
+      before = after;
+    }
+    CHECK(wrong_ffe < 0, "reload, %s: FFE words differ after the update by err[m_c + %lld]", name, wrong_ffe);
+    CHECK(wrong_dfe < 0, "reload, %s: DFE words differ after the update by err[m_c + %lld]", name, wrong_dfe);
+    CHECK(gear_moves[0] == 0 && gear_moves[1] > 0 && gear_moves[2] > 0,
+          "reload, %s: FFE moves by gear %lld %lld %lld", name, gear_moves[0], gear_moves[1], gear_moves[2]);
+    CHECK(hek_model_phase() == 5, "reload, %s: phase %d at m_c + %lld", name, hek_model_phase(), last + 3);
+    printf("reload, %s: words checked after err[m_c + 5120] to err[m_c + %lld], FFE moves in gear 1 %lld, gear 2"
+           " %lld\n",
+           name, last, gear_moves[1], gear_moves[2]);
+  }
+
+  /* a later attempt starts again from FFE_MAIN */
+  if (variant == RELOAD_DONE) {
+    write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+    far_on = 0;
+    stand_in_probe();
+    run_until_phase(4, 4000000);
+    far_on = far_line(role);
+    run_until_phase(5, 4000000);
+    run_to_slot(phase_start[5] + 1);
+    CHECK(phase_start[5] > mc && taps_at_start(main_tap, 1), "reload, %s: the next attempt starts off FFE_MAIN",
+          name);
+  }
+}
+
 int main(void) {
   test_reset_values();
   test_instances();
@@ -3889,6 +4182,15 @@ int main(void) {
   test_data_hold(0);
   test_data_hold(1);
   test_gate();
+  test_reload(RELOAD_DONE);
+  test_reload(RELOAD_MSE_AT_LOSS);
+  test_reload(RELOAD_TAP_15);
+  test_reload(RELOAD_TIE);
+  test_reload(RELOAD_MASTER);
+  test_reload(RELOAD_DATA_AT_4095);
+  test_reload(RELOAD_DATA_AT_4096);
+  test_reload(RELOAD_FROZEN);
+  test_reload(RELOAD_WINDOW_EDGES);
   test_cut_slot();
   test_tail_arithmetic();
   test_tail_step_rule();
