@@ -87,14 +87,15 @@ static void master_main_tap(struct hek_model *m) {
   for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
 }
 
-/* Slave mode, after pair m_c + 4095: reload the FFE half a symbol over when
-   the mse showed a closed eye and the other phase was stronger, and start
-   the equalizer's hold and gears again. */
-static void slave_reload(struct hek_model *m, int tag) {
+/* Slave mode, at slot start m_c + 4096: reload the FFE half a symbol over when
+   the mse showed a closed eye, the other phase was stronger and the slot is a
+   CONVERGE slot. The reload comes before the update by err[m_c + 4093] lands,
+   so the new hold skips that update. */
+static void slave_reload(struct hek_model *m) {
   int own = 1 - (m->main_tap & 1);
   int main_tap = m->main_tap == 15 ? 14 : m->main_tap + 1;
   int i;
-  if (!m->reload_mse || tag != PH_CONVERGE || !(m->phase_sum[1 - own] > m->phase_sum[own])) return;
+  if (!m->reload_mse || m->phase != PH_CONVERGE || !(m->phase_sum[1 - own] > m->phase_sum[own])) return;
   for (i = 0; i < HEK_FFE_TAPS; i++) set_ffe(m, i, i == main_tap ? (1 << 18) : 0);
   if (main_tap >= 2) set_ffe(m, main_tap - 2, HEK_FFE_PRECURSOR);
   for (i = 1; i <= HEK_DFE_TAPS; i++) set_dfe(m, i, 0);
@@ -102,6 +103,12 @@ static void slave_reload(struct hek_model *m, int tag) {
   m->update_hold = HEK_RELOAD_HOLD;
   m->gear_start = HEK_RELOAD_AT;
   m->reloaded = 1;
+}
+
+/* end of the equalizer hold for the good-symbol rule, from m_c */
+static long long good_hold(const struct hek_model *m, long long n) {
+  if (m->reloaded && n - m->eq_first >= HEK_RELOAD_AT - 1) return HEK_RELOAD_HOLD;
+  return eq_hold(m);
 }
 
 /* FFE, DFE and slicer for symbol n, when its pair is complete */
@@ -159,10 +166,7 @@ void hek_m_eq_symbol(struct hek_model *m, long long n, int tag) {
       int32_t r = hek_m_eq_r(m, n, p);
       m->phase_sum[p] += r < 0 ? -(int64_t)r : r;
     }
-    if (n - m->eq_first == measure_end(m) - 1) {
-      if (m->role == 0) master_main_tap(m);
-      else slave_reload(m, tag);
-    }
+    if (m->role == 0 && n - m->eq_first == measure_end(m) - 1) master_main_tap(m);
   }
 }
 
@@ -178,10 +182,7 @@ void hek_m_eq_judge(struct hek_model *m, long long n) {
                      hek_field(m->data_gate, HEK_DATA_GATE_THR_MASK, HEK_DATA_GATE_THR_SHIFT));
   window_end = m->window_ring[ring(n)] >= 0;
   data = m->data_ring[ring(n)];
-  if (m->role == 1 && n - m->eq_first == HEK_RELOAD_MSE) {
-    uint32_t loss_thr = hek_field(m->mse_thr, HEK_MSE_THR_LOSS_THR_MASK, HEK_MSE_THR_LOSS_THR_SHIFT);
-    m->reload_mse = (uint32_t)m->mse_ring[ring(n)] > loss_thr;
-  }
+  if (m->role == 1 && n - m->eq_first == HEK_RELOAD_MSE) m->reload_mse = m->mse_ring[ring(n)] >= HEK_RELOAD_MSE_MIN;
   if (window_end) {
     uint32_t act_min = hek_field(m->converge, HEK_CONVERGE_ACT_MIN_MASK, HEK_CONVERGE_ACT_MIN_SHIFT);
     m->window_done = 1;
@@ -190,7 +191,7 @@ void hek_m_eq_judge(struct hek_model *m, long long n) {
   if (!data && m->phase == PH_CONVERGE) {
     uint32_t data_thr = hek_field(m->mse_thr, HEK_MSE_THR_DATA_THR_MASK, HEK_MSE_THR_DATA_THR_SHIFT);
     int good = (uint32_t)m->mse_ring[ring(n)] < data_thr && m->window_done && m->window_active &&
-               n - m->eq_first >= eq_hold(m);
+               n - m->eq_first >= good_hold(m, n);
     hek_m_converge_symbol(m, n, good, window_end, m->mse_ring[ring(n)]);
   } else if (data && m->phase == PH_DATA) {
     uint32_t loss_thr = hek_field(m->mse_thr, HEK_MSE_THR_LOSS_THR_MASK, HEK_MSE_THR_LOSS_THR_SHIFT);
@@ -232,6 +233,7 @@ static void eq_update(struct hek_model *m, long long k, int ffe_on, int dfe_on) 
    after err[N - 1]. */
 void hek_m_eq_update(struct hek_model *m) {
   long long k = m->slot - 3;
+  if (m->eq_active && m->role == 1 && m->slot - m->eq_first == HEK_RELOAD_AT) slave_reload(m);
   if (m->eq_active && k >= m->eq_first && k <= m->eq_last) {
     int left = !hek_m_eq_phase(m->phase);
     eq_update(m, k, !left || k <= m->eq_last - 2,

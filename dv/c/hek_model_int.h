@@ -88,8 +88,9 @@ enum {
 /* a slave's reload: the symbol whose z takes the new taps, and the end of its new hold, from m_c */
 #define HEK_RELOAD_AT 4096
 #define HEK_RELOAD_HOLD (HEK_RELOAD_AT + HEK_EQ_HOLD)
-/* the reload's mse is the one after symbol m_c + 4092 */
+/* the reload's mse is the one after symbol m_c + 4092, against a fixed 2^14 */
 #define HEK_RELOAD_MSE (HEK_RELOAD_AT - 4)
+#define HEK_RELOAD_MSE_MIN (1 << 14)
 /* f[FFE_MAIN - 2] of a slave at m_c, -3/32 in Q1.18 */
 #define HEK_FFE_PRECURSOR (-3 * (1 << 13))
 
