@@ -3863,37 +3863,45 @@ static void test_tail_lms(void) {
 #define RELOAD_HOLD 5120
 #define RELOAD_MSE 4092
 #define RELOAD_WINDOW 256
+#define RELOAD_MSE_MIN 16384
 
 enum reload_case {
   RELOAD_DONE,
-  RELOAD_MSE_AT_LOSS,
+  RELOAD_LOSS_ZERO,
   RELOAD_TAP_15,
   RELOAD_TIE,
   RELOAD_MASTER,
-  RELOAD_DATA_AT_4095,
   RELOAD_DATA_AT_4096,
+  RELOAD_STOP_AT_4096,
+  RELOAD_STOP_AT_4097,
   RELOAD_FROZEN,
   RELOAD_WINDOW_EDGES
 };
 
+/* DATA from slot m_c + 4097 is not among the cases. It needs symbol m_c + 4094
+   good, so an mse below DATA_THR there, while an mse of at least 2^14 after
+   m_c + 4092 is still above 15,360 after m_c + 4094, the top of DATA_THR in
+   Settings for two PHYs. DATA from m_c + 4096 breaks the same relation. */
 static const struct {
   const char *name;
   int role;
   int main_tap;
   int far_mode;
-  int loss_below; /* LOSS_THR is the mse after m_c + 4092 less this */
-  int data_slot;  /* DATA entry expected there, or 0 for none */
+  unsigned loss_thr;
+  int data_slot; /* DATA entry expected there, or 0 for none */
+  int stop_slot; /* STOP takes effect there, or 0 for none */
   int reload;
 } reload_cases[] = {
-    {"reload", 1, 3, 3, 1, 0, 1},
-    {"mse at LOSS_THR", 1, 3, 3, 0, 0, 0},
-    {"FFE_MAIN 15", 1, 15, 3, 1, 0, 1},
-    {"tie", 1, 3, 4, 1, 0, 0},
-    {"master", 0, 3, 2, 1, 0, 0},
-    {"pair m_c + 4095 in DATA", 1, 3, 3, 1, RELOAD_AT - 1, 0},
-    {"DATA from pair m_c + 4096", 1, 3, 3, 1, RELOAD_AT, 1},
-    {"freezes set", 1, 3, 3, 1, 0, 1},
-    {"window edges", 1, 3, 4, 1, 0, 1},
+    {"reload", 1, 3, 3, 0xFFFFu, 0, 0, 1},
+    {"LOSS_THR 0", 1, 3, 3, 0u, 0, 0, 1},
+    {"FFE_MAIN 15", 1, 15, 3, 0xFFFFu, 0, 0, 1},
+    {"tie", 1, 3, 4, 0u, 0, 0, 0},
+    {"master", 0, 3, 2, 0u, 0, 0, 0},
+    {"DATA from slot m_c + 4096", 1, 3, 3, 0u, RELOAD_AT, 0, 0},
+    {"STOP at slot m_c + 4096", 1, 3, 3, 0u, 0, RELOAD_AT, 0},
+    {"STOP at slot m_c + 4097", 1, 3, 3, 0u, 0, RELOAD_AT + 1, 1},
+    {"freezes set", 1, 3, 3, 0u, 0, 0, 1},
+    {"window edges", 1, 3, 4, 0xFFFFu, 0, 0, 1},
 };
 
 /* z[m] and q[m] from the words in force for symbol m */
@@ -3933,21 +3941,25 @@ static void test_reload(enum reload_case variant) {
   const int main_tap = reload_cases[variant].main_tap;
   const int moved = main_tap == 15 ? 14 : main_tap + 1;
   const int own = 1 - (main_tap & 1);
+  const int same = reload_cases[variant].far_mode == 4;
+  /* With the same symbol on both phases the AGC stays at r = 4 y, so that
+     z sits on the slicer threshold and the mse stays above 2^14. */
   const struct eq_setup setup = {.role = role,
                                  .main_tap = main_tap,
-                                 .noise = reload_cases[variant].far_mode == 4 ? 0.0 : 2.0,
-                                 .far_amplitude = 100.0,
+                                 .noise = same ? 0.0 : 2.0,
+                                 .far_amplitude = same ? 64.0 : 100.0,
                                  .open_check = 1,
-                                 .agc = 0x012C4010u};
+                                 .agc = same ? 0x012C0010u : 0x012C4010u};
   /* DATA_THR 0 keeps CONVERGE going, unless a DATA entry is planned */
   const unsigned data_thr = 0u;
+  const unsigned loss_thr = reload_cases[variant].loss_thr;
   const long long data_slot = reload_cases[variant].data_slot;
+  const long long stop_slot = reload_cases[variant].stop_slot;
   unsigned ctrl = ((unsigned)main_tap << 12) | 0x100u | (unsigned)role;
   struct eq_words before;
   struct eq_words after;
   long long a[2] = {0, 0};
   long long mse;
-  long long loss_thr;
   long long mc;
   long long m;
   long long s;
@@ -3959,7 +3971,7 @@ static void test_reload(enum reload_case variant) {
   int bad = 0;
 
   equalizer_setup(&setup);
-  if (reload_cases[variant].far_mode == 4) {
+  if (same) {
     /* no offset or echo, and a frozen EC, so both phases give the same r */
     offset = 0.0;
     echo[0] = 0.0;
@@ -3968,7 +3980,7 @@ static void test_reload(enum reload_case variant) {
   if (variant == RELOAD_FROZEN) {
     ctrl |= HEK_CTRL_FFE_FREEZE_MASK | HEK_CTRL_DFE_FREEZE_MASK | HEK_CTRL_TIMING_FREEZE_MASK;
   }
-  write_reg(HEK_MSE_THR, 0xFFFF0000u | data_thr);
+  write_reg(HEK_MSE_THR, (loss_thr << 16) | data_thr);
   /* HOLD_EXP 0 and a gate that expires at once: DATA from slot m0 + 3 */
   write_reg(HEK_CONVERGE, 0x00000030u);
   write_reg(GATE_ADDR, 0x00000000u);
@@ -3976,7 +3988,7 @@ static void test_reload(enum reload_case variant) {
   if (role == 1) stand_in_probe();
   run_until_phase(role == 1 ? 4 : 9, 4000000);
   if (role == 0) write_reg(HEK_RESID, 0x00700040u);
-  far_on = reload_cases[variant].far_mode == 4 ? 4 : far_line(role);
+  far_on = same ? 4 : far_line(role);
   if (ctrl & (HEK_CTRL_EC_FREEZE_MASK | HEK_CTRL_FFE_FREEZE_MASK)) write_reg(HEK_CTRL, ctrl);
   run_until_phase(5, 4000000);
   CHECK(hek_model_phase() == 5, "reload, %s: no CONVERGE", name);
@@ -3985,19 +3997,22 @@ static void test_reload(enum reload_case variant) {
      m_c + 3840, on phase 1, so that a window one pair early or late gives no reload. */
   if (variant == RELOAD_WINDOW_EDGES) far_pulse_pair = mc + RELOAD_AT - RELOAD_WINDOW - 1;
 
-  /* LOSS_THR against the mse after m_c + 4092, written before slot m_c + 4094 */
+  /* the mse after m_c + 4092, seen before slot m_c + 4094 */
   run_to_slot(mc + RELOAD_MSE + 1);
   mse = mse_by_hand(mc, mc + RELOAD_MSE);
   CHECK(mse == hek_model_mse(), "reload, %s: mse after m_c + 4092 is %d, ours %lld", name, hek_model_mse(),
         mse);
-  loss_thr = mse - reload_cases[variant].loss_below;
-  CHECK(loss_thr >= 0 && loss_thr <= 0xFFFF, "reload, %s: mse %lld out of the range of LOSS_THR", name, mse);
-  write_reg(HEK_MSE_THR, ((unsigned)loss_thr << 16) | data_thr);
   if (data_slot != 0) {
-    /* symbol s - 2 is judged in slot s, the first good one, so DATA begins at slot s + 1 */
+    /* Symbol s - 2 is judged in slot s, the first good one, so DATA begins at
+       slot s + 1. A DATA_THR above 15,360 is needed for it (see above). */
     run_to_slot(mc + data_slot - 1);
     run(3);
-    write_reg(HEK_MSE_THR, ((unsigned)loss_thr << 16) | 0xFFFFu);
+    write_reg(HEK_MSE_THR, (loss_thr << 16) | 0xFFFFu);
+  }
+  if (stop_slot != 0) {
+    run_to_slot(mc + stop_slot - 1);
+    run(2);
+    write_reg(HEK_TRAIN, HEK_TRAIN_STOP_MASK);
   }
   run_to_slot(mc + RELOAD_AT - 1);
   take_words(&before);
@@ -4019,11 +4034,11 @@ static void test_reload(enum reload_case variant) {
     printf("reload, %s: A_1 - A_0 %lld, %lld a pair early, %lld a pair late\n", name, a[1] - a[0], early, late);
     CHECK(early <= 0 && late <= 0, "reload, %s: the shifted windows also favour phase 1", name);
   }
-  expected = role == 1 && mse > loss_thr && a[1 - own] > a[own] && slot_phase[mc + RELOAD_AT - 1] == 5;
+  expected = role == 1 && mse >= RELOAD_MSE_MIN && a[1 - own] > a[own] && slot_phase[mc + RELOAD_AT] == 5;
   reloaded = reload_taps(moved);
-  printf("reload, %s: mse %lld against LOSS_THR %lld, A_0 %lld, A_1 %lld, pair m_c + 4095 in phase %d, main tap %d"
+  printf("reload, %s: mse %lld, LOSS_THR %u, A_0 %lld, A_1 %lld, slot m_c + 4096 in phase %d, main tap %d"
          " for z[m_c + 4096]\n",
-         name, mse, loss_thr, a[0], a[1], slot_phase[mc + RELOAD_AT - 1], reloaded ? moved : main_tap);
+         name, mse, loss_thr, a[0], a[1], slot_phase[mc + RELOAD_AT], reloaded ? moved : main_tap);
   CHECK(missing == 0, "reload, %s: %d pairs of the window without both inputs", name, missing);
   CHECK(expected == reload_cases[variant].reload, "reload, %s: the case is not met", name);
   CHECK(reloaded == expected, "reload, %s: taps at slot m_c + 4096 %s the reload's", name,
@@ -4031,16 +4046,22 @@ static void test_reload(enum reload_case variant) {
   if (data_slot != 0) {
     CHECK(phase_start[6] == mc + data_slot && slot_phase[mc + RELOAD_AT] == 6,
           "reload, %s: DATA from slot m_c + %lld", name, phase_start[6] - mc);
+  } else if (stop_slot != 0) {
+    CHECK(phase_start[0] == mc + stop_slot, "reload, %s: IDLE from slot m_c + %lld", name, phase_start[0] - mc);
   } else {
     CHECK(slot_phase[mc + RELOAD_AT] == 5, "reload, %s: slot m_c + 4096 in phase %d", name,
           slot_phase[mc + RELOAD_AT]);
   }
 
   /* z[m_c + 4096] and q[m_c + 4096] on the words of slot m_c + 4096 */
-  CHECK(z_of[mc + RELOAD_AT] == z_by_hand(after.ffe, mc, mc + RELOAD_AT) &&
-            q_of[mc + RELOAD_AT] == q_by_hand(z_of[mc + RELOAD_AT], after.dfe, mc, mc + RELOAD_AT),
-        "reload, %s: z %d q %d of m_c + 4096 not from the words of its slot", name, z_of[mc + RELOAD_AT],
-        q_of[mc + RELOAD_AT]);
+  if (hek_m_eq_phase(slot_phase[mc + RELOAD_AT])) {
+    CHECK(z_of[mc + RELOAD_AT] == z_by_hand(after.ffe, mc, mc + RELOAD_AT) &&
+              q_of[mc + RELOAD_AT] == q_by_hand(z_of[mc + RELOAD_AT], after.dfe, mc, mc + RELOAD_AT),
+          "reload, %s: z %d q %d of m_c + 4096 not from the words of its slot", name, z_of[mc + RELOAD_AT],
+          q_of[mc + RELOAD_AT]);
+  } else {
+    CHECK(eq_seen[mc + RELOAD_AT] == 0, "reload, %s: pair m_c + 4096 reached the equalizer", name);
+  }
 
   /* Without a reload, err[m_c + 4093] moves the words as before. A master
      holds them to m_c + 8192, and frozen words stay. */
@@ -4056,6 +4077,15 @@ static void test_reload(enum reload_case variant) {
     CHECK(role == 0 || !words_match(before.ffe, after.ffe, 16) || (ctrl & HEK_CTRL_FFE_FREEZE_MASK),
           "reload, %s: err[m_c + 4093] moved no FFE word", name);
     if (role == 0) CHECK(taps_at_start(main_tap, 0), "reload, master: taps moved at m_c + 4096");
+
+    /* a CONVERGE that ends at slot m_c + 4096 owes the DFE update by err[m_c + 4094] alone */
+    if (stop_slot != 0) {
+      dfe_step(b, mc, mc + RELOAD_AT - 2, DEFAULT_GEARS, RELOAD_AT - 2);
+      run_to_slot(mc + RELOAD_AT + 4);
+      take_words(&after);
+      CHECK(words_match(f, after.ffe, 16) && words_match(b, after.dfe, 48),
+            "reload, %s: words after the STOP are not those of the end of CONVERGE", name);
+    }
     return;
   }
 
@@ -4072,11 +4102,12 @@ static void test_reload(enum reload_case variant) {
   }
   CHECK(bad == 0, "reload, %s: %d slots or symbols from m_c + 4096 to m_c + %lld off the reloaded words", name,
         bad, s - 1 - mc);
-  if (data_slot != 0) {
-    printf("reload, %s: reloaded words for z and q from m_c + 4096 to m_c + %lld, phase %d at slot m_c + %lld\n",
-           name, m - 1 - mc, hek_model_phase(), s - mc);
-    CHECK(m >= mc + RELOAD_AT + 2, "reload, %s: symbols in DATA after the reload end at m_c + %lld", name,
-          m - 1 - mc);
+  if (stop_slot != 0) {
+    CHECK(s == mc + stop_slot && m == mc + RELOAD_AT + 1,
+          "reload, %s: reloaded words for z and q from m_c + 4096 to m_c + %lld, phase %d at slot m_c + %lld",
+          name, m - 1 - mc, slot_phase[s], s - mc);
+    run_to_slot(mc + RELOAD_AT + 8);
+    CHECK(reload_taps(moved), "reload, %s: words moved after the STOP", name);
     return;
   }
   if (ctrl & HEK_CTRL_FFE_FREEZE_MASK) {
@@ -4183,12 +4214,13 @@ int main(void) {
   test_data_hold(1);
   test_gate();
   test_reload(RELOAD_DONE);
-  test_reload(RELOAD_MSE_AT_LOSS);
+  test_reload(RELOAD_LOSS_ZERO);
   test_reload(RELOAD_TAP_15);
   test_reload(RELOAD_TIE);
   test_reload(RELOAD_MASTER);
-  test_reload(RELOAD_DATA_AT_4095);
   test_reload(RELOAD_DATA_AT_4096);
+  test_reload(RELOAD_STOP_AT_4096);
+  test_reload(RELOAD_STOP_AT_4097);
   test_reload(RELOAD_FROZEN);
   test_reload(RELOAD_WINDOW_EDGES);
   test_cut_slot();
