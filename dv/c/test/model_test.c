@@ -4167,6 +4167,131 @@ static void test_reload(enum reload_case variant) {
   }
 }
 
+/* A slave's equalizer driven symbol by symbol with r given by hand, frozen, with
+   ACT_MIN 0, DATA_THR 65,535 and a HOLD_EXP of 15 that never enters DATA. Phase 0
+   carries level, except last at m_c + 4092, and phase 1 carries other. */
+#define HAND_MC 1000
+#define HAND_LAST (HAND_MC + RELOAD_HOLD + 64)
+static struct hek_model hand;
+static int hand_r[HAND_LAST + 1][2];
+static int hand_good[HAND_LAST + 1];
+static int hand_mse[HAND_LAST + 1];
+
+/* z with main tap M and its fixed tap at M - 2, both on the same phase */
+static long long hand_z(long long m, int main_tap) {
+  int p = 1 - (main_tap & 1);
+  long long main_r = m - main_tap / 2 >= HAND_MC ? hand_r[m - main_tap / 2][p] : 0;
+  long long fixed_r = m - (main_tap - 2) / 2 >= HAND_MC ? hand_r[m - (main_tap - 2) / 2][p] : 0;
+  return clamp_signed(floor_shift(4096 * main_r - 384 * fixed_r, 12), 14, &(long long){0});
+}
+
+static void hand_slave(int level, int last, int other, unsigned loss_thr) {
+  long long n;
+  int held = 0;
+  memset(&hand, 0, sizeof(hand));
+  hek_m_init(&hand);
+  hand.role = 1;
+  hand.ctrl = (3u << HEK_CTRL_FFE_MAIN_SHIFT) | HEK_CTRL_FFE_FREEZE_MASK | HEK_CTRL_DFE_FREEZE_MASK | 1u;
+  hand.mse_thr = (loss_thr << 16) | 0xFFFFu;
+  hand.converge = 0x00000F00u;
+  hand.phase = PH_CONVERGE;
+  hand.slot = HAND_MC;
+  hek_m_eq_start(&hand);
+  for (n = HAND_MC; n <= HAND_LAST; n++) {
+    hand_r[n][0] = n == HAND_MC + RELOAD_MSE ? last : level;
+    hand_r[n][1] = other;
+    hand.r_ring[n & (HEK_EQ_RING - 1)][0] = hand_r[n][0];
+    hand.r_ring[n & (HEK_EQ_RING - 1)][1] = hand_r[n][1];
+    hek_m_eq_symbol(&hand, n, PH_CONVERGE);
+    hand_mse[n] = hand.mse;
+
+    /* slot start n + 1 */
+    hand.slot = n + 1;
+    hek_m_eq_judge(&hand, n - 2);
+    if (n - 2 >= HAND_MC) hand_good[n - 2] = hand.hold > held;
+    held = (int)hand.hold;
+    hek_m_eq_update(&hand);
+  }
+}
+
+/* the reload on the mse of 2^14, and the hold for good symbols after it */
+static void test_reload_by_hand(void) {
+  static const struct {
+    const char *name;
+    int level;
+    int last;
+    int other;
+    unsigned loss_thr;
+    long long mse;
+    int reload;
+  } runs[] = {
+      /* |e| = 128 from m_c on settles the mse at 128^2 */
+      {"mse 16384", 142, 142, 200, 0xFFFFu, 16384, 1},
+      /* |e| = 127 settles at 16,129, and e = 180 at m_c + 4092 adds 254 */
+      {"mse 16383", 141, -416, 200, 0u, 16383, 0},
+      {"mse 16384, phase 1 weaker", 142, 142, 100, 0u, 16384, 0},
+  };
+  int i;
+  for (i = 0; i < (int)(sizeof(runs) / sizeof(runs[0])); i++) {
+    long long mse = (1 << 20) - 1;
+    long long checked_mse = -1;
+    long long a[2] = {0, 0};
+    long long first_bad = -1;
+    int reload = 0;
+    int taps;
+    int bad = 0;
+    long long n;
+    hand_slave(runs[i].level, runs[i].last, runs[i].other, runs[i].loss_thr);
+
+    /* our mse, amplitudes and good symbols */
+    for (n = HAND_MC; n <= HAND_LAST - 2; n++) {
+      long long q = clamp_signed(16 * hand_z(n, reload && n - HAND_MC >= RELOAD_AT ? 4 : 3), 20, &(long long){0});
+      long long d = q > 4096 ? 1 : (q < -4096 ? -1 : 0);
+      long long e = clamp_signed(floor_shift(clamp_signed(q - 8192 * d, 20, &(long long){0}), 4), 11,
+                                 &(long long){0});
+      long long hold;
+      int good;
+      mse = clamp_signed(mse + floor_shift(e * e - mse, 6), 21, &(long long){0});
+      if (mse < 0) mse = 0;
+      if (mse > (1 << 20) - 1) mse = (1 << 20) - 1;
+      if (n - HAND_MC >= RELOAD_AT - RELOAD_WINDOW && n - HAND_MC < RELOAD_AT) {
+        a[0] += abs(hand_r[n][0]);
+        a[1] += abs(hand_r[n][1]);
+      }
+      if (n - HAND_MC == RELOAD_MSE) {
+        checked_mse = mse;
+        CHECK(mse == runs[i].mse, "reload by hand, %s: our mse after m_c + 4092 is %lld", runs[i].name, mse);
+        CHECK(hand_mse[n] == mse, "reload by hand, %s: mse after m_c + 4092 is %d, ours %lld", runs[i].name,
+              hand_mse[n], mse);
+      }
+      if (n - HAND_MC == RELOAD_AT - 1) reload = checked_mse >= RELOAD_MSE_MIN && a[1] > a[0];
+      hold = reload && n - HAND_MC >= RELOAD_AT - 1 ? RELOAD_HOLD : 1024;
+      good = mse < 0xFFFF && n - HAND_MC >= 255 && n - HAND_MC >= hold;
+      if (good != hand_good[n]) {
+        if (first_bad < 0) first_bad = n - HAND_MC;
+        bad++;
+      }
+    }
+    taps = hand.main_tap == 4 && hand.ffe[4] == (1 << 18) && hand.ffe[2] == HEK_FFE_PRECURSOR;
+    for (n = 0; n < 16; n++) {
+      if (n != 4 && n != 2 && hand.ffe[n] != 0) taps = 0;
+    }
+    printf("reload by hand, %s: LOSS_THR %u, A_0 %lld, A_1 %lld, main tap %d, good symbols m_c + 4094 %d,"
+           " 4095 %d, 5119 %d, 5120 %d\n",
+           runs[i].name, runs[i].loss_thr, a[0], a[1], hand.main_tap, hand_good[HAND_MC + 4094],
+           hand_good[HAND_MC + 4095], hand_good[HAND_MC + 5119], hand_good[HAND_MC + 5120]);
+    CHECK(reload == runs[i].reload, "reload by hand, %s: the case is not met", runs[i].name);
+    CHECK(reload ? taps : hand.main_tap == 3 && hand.ffe[3] == (1 << 18),
+          "reload by hand, %s: main tap %d after m_c + 4096", runs[i].name, hand.main_tap);
+    CHECK(bad == 0, "reload by hand, %s: %d symbols judged otherwise than ours, the first m_c + %lld", runs[i].name,
+          bad, first_bad);
+    CHECK(hand_good[HAND_MC + 4094] && hand_good[HAND_MC + 4095] != reload &&
+              hand_good[HAND_MC + 5119] != reload && hand_good[HAND_MC + 5120],
+          "reload by hand, %s: good symbols around m_c + 4095 and m_c + 5120 do not follow the %s", runs[i].name,
+          reload ? "reload" : "hold of 1,024");
+  }
+}
+
 int main(void) {
   test_reset_values();
   test_instances();
@@ -4223,6 +4348,7 @@ int main(void) {
   test_reload(RELOAD_STOP_AT_4097);
   test_reload(RELOAD_FROZEN);
   test_reload(RELOAD_WINDOW_EDGES);
+  test_reload_by_hand();
   test_cut_slot();
   test_tail_arithmetic();
   test_tail_step_rule();
