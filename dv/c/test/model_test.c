@@ -103,6 +103,8 @@ static long long step_at[STEP_KEEP];
 static int step_dir[STEP_KEEP];
 static long long step_count;
 static double far_precursor;
+/* pair with a pulse of twice the amplitude on phase 0, and the next one with a pulse on phase 1 */
+static long long far_pulse_pair;
 
 static double uniform(void) {
   rng_state ^= rng_state << 13;
@@ -172,6 +174,16 @@ static int sample_value(long long n, int p) {
     } else {
       value += far_amplitude * (far_symbol + far_precursor * far_next);
     }
+  }
+  /* the same symbol on both phases */
+  if (far == 4) {
+    if (p == 0) {
+      far_symbol = (int)(uniform() * 3.0) - 1;
+      if (far_count < MAX_SLOTS) far_sent[far_count++] = far_symbol;
+    }
+    value += far_amplitude * far_symbol;
+    if (n == far_pulse_pair && p == 0) value += 2.0 * far_amplitude;
+    if (n == far_pulse_pair + 1 && p == 1) value += far_amplitude;
   }
   if (far == 2) {
     if (p == 0) {
@@ -367,6 +379,7 @@ static void start_over(void) {
   memset(est_of, 0, sizeof(est_of));
   step_count = 0;
   far_precursor = 3.0 / 32.0;
+  far_pulse_pair = -10;
   rng_state = 0x9E3779B97F4A7C15ull;
   keep_eq = 0;
   eqin_count = 0;
@@ -3843,6 +3856,442 @@ static void test_tail_lms(void) {
         hek_model_tail_gain(1), hek_model_tail_state(0), hek_model_tail_state(1));
 }
 
+/* The slave's reload half a symbol over, worked out from the rule. The slave
+   hears the far end of far_line() with a main tap on either phase, or with
+   mode 4 the same symbol on both phases. */
+#define RELOAD_AT 4096
+#define RELOAD_HOLD 5120
+#define RELOAD_MSE 4092
+#define RELOAD_WINDOW 256
+#define RELOAD_MSE_MIN 16384
+
+enum reload_case {
+  RELOAD_DONE,
+  RELOAD_LOSS_ZERO,
+  RELOAD_TAP_15,
+  RELOAD_TIE,
+  RELOAD_MASTER,
+  RELOAD_DATA_AT_4096,
+  RELOAD_STOP_AT_4096,
+  RELOAD_STOP_AT_4097,
+  RELOAD_FROZEN,
+  RELOAD_WINDOW_EDGES
+};
+
+/* DATA from slot m_c + 4097 is not among the cases. It needs symbol m_c + 4094
+   good, so an mse below DATA_THR there, while an mse of at least 2^14 after
+   m_c + 4092 is still above 15,360 after m_c + 4094, the top of DATA_THR in
+   Settings for two PHYs. DATA from m_c + 4096 breaks the same relation. */
+static const struct {
+  const char *name;
+  int role;
+  int main_tap;
+  int far_mode;
+  unsigned loss_thr;
+  int data_slot; /* DATA entry expected there, or 0 for none */
+  int stop_slot; /* STOP takes effect there, or 0 for none */
+  int reload;
+} reload_cases[] = {
+    {"reload", 1, 3, 3, 0xFFFFu, 0, 0, 1},
+    {"LOSS_THR 0", 1, 3, 3, 0u, 0, 0, 1},
+    {"FFE_MAIN 15", 1, 15, 3, 0xFFFFu, 0, 0, 1},
+    {"tie", 1, 3, 4, 0u, 0, 0, 0},
+    {"master", 0, 3, 2, 0u, 0, 0, 0},
+    {"DATA from slot m_c + 4096", 1, 3, 3, 0u, RELOAD_AT, 0, 0},
+    {"STOP at slot m_c + 4096", 1, 3, 3, 0u, 0, RELOAD_AT, 0},
+    {"STOP at slot m_c + 4097", 1, 3, 3, 0u, 0, RELOAD_AT + 1, 1},
+    {"freezes set", 1, 3, 3, 0u, 0, 0, 1},
+    {"window edges", 1, 3, 4, 0xFFFFu, 0, 0, 1},
+};
+
+/* z[m] and q[m] from the words in force for symbol m */
+static int z_by_hand(const int *f, long long mc, long long m) {
+  long long sum = 0;
+  int i;
+  for (i = 0; i < 16; i++) sum += floor_shift(f[i], 6) * tap_input(mc, m, i);
+  return (int)clamp_signed(floor_shift(sum, 12), 14, &(long long){0});
+}
+
+static int q_by_hand(int z, const int *b, long long mc, long long m) {
+  long long sum = 16LL * z;
+  int i;
+  for (i = 1; i <= 48; i++) sum -= (long long)b[i - 1] * (m - i >= mc ? d_of[m - i] : 0);
+  return (int)clamp_signed(sum, 20, &(long long){0});
+}
+
+/* the mse after symbol last, from the slicer errors since m_c */
+static long long mse_by_hand(long long mc, long long last) {
+  long long mse = (1 << 20) - 1;
+  long long m;
+  for (m = mc; m <= last; m++) {
+    long long e = clamp_signed(floor_shift(err_of[m], 4), 11, &(long long){0});
+    mse += floor_shift(e * e - mse, 6);
+    if (mse < 0) mse = 0;
+    if (mse > (1 << 20) - 1) mse = (1 << 20) - 1;
+  }
+  return mse;
+}
+
+/* the taps of a reload to tap main_tap, as m_c loads them in slave mode */
+static int reload_taps(int main_tap) { return taps_at_start(main_tap, 1); }
+
+static void test_reload(enum reload_case variant) {
+  const char *name = reload_cases[variant].name;
+  const int role = reload_cases[variant].role;
+  const int main_tap = reload_cases[variant].main_tap;
+  const int moved = main_tap == 15 ? 14 : main_tap + 1;
+  const int own = 1 - (main_tap & 1);
+  const int same = reload_cases[variant].far_mode == 4;
+  /* With the same symbol on both phases the AGC stays at r = 4 y, so that
+     z sits on the slicer threshold and the mse stays above 2^14. */
+  const struct eq_setup setup = {.role = role,
+                                 .main_tap = main_tap,
+                                 .noise = same ? 0.0 : 2.0,
+                                 .far_amplitude = same ? 64.0 : 100.0,
+                                 .open_check = 1,
+                                 .agc = same ? 0x012C0010u : 0x012C4010u};
+  /* DATA_THR 0 keeps CONVERGE going, unless a DATA entry is planned */
+  const unsigned data_thr = 0u;
+  const unsigned loss_thr = reload_cases[variant].loss_thr;
+  const long long data_slot = reload_cases[variant].data_slot;
+  const long long stop_slot = reload_cases[variant].stop_slot;
+  unsigned ctrl = ((unsigned)main_tap << 12) | 0x100u | (unsigned)role;
+  struct eq_words before;
+  struct eq_words after;
+  long long a[2] = {0, 0};
+  long long mse;
+  long long mc;
+  long long m;
+  long long s;
+  int expected;
+  int reloaded;
+  int f[16];
+  int b[48];
+  int missing = 0;
+  int bad = 0;
+
+  equalizer_setup(&setup);
+  if (same) {
+    /* no offset or echo, and a frozen EC, so both phases give the same r */
+    offset = 0.0;
+    echo[0] = 0.0;
+    ctrl |= HEK_CTRL_EC_FREEZE_MASK | HEK_CTRL_FFE_FREEZE_MASK | HEK_CTRL_DFE_FREEZE_MASK;
+  }
+  if (variant == RELOAD_FROZEN) {
+    ctrl |= HEK_CTRL_FFE_FREEZE_MASK | HEK_CTRL_DFE_FREEZE_MASK | HEK_CTRL_TIMING_FREEZE_MASK;
+  }
+  write_reg(HEK_MSE_THR, (loss_thr << 16) | data_thr);
+  /* HOLD_EXP 0 and a gate that expires at once: DATA from slot m0 + 3 */
+  write_reg(HEK_CONVERGE, 0x00000030u);
+  write_reg(GATE_ADDR, 0x00000000u);
+  write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+  if (role == 1) stand_in_probe();
+  run_until_phase(role == 1 ? 4 : 9, 4000000);
+  if (role == 0) write_reg(HEK_RESID, 0x00700040u);
+  far_on = same ? 4 : far_line(role);
+  if (ctrl & (HEK_CTRL_EC_FREEZE_MASK | HEK_CTRL_FFE_FREEZE_MASK)) write_reg(HEK_CTRL, ctrl);
+  run_until_phase(5, 4000000);
+  CHECK(hek_model_phase() == 5, "reload, %s: no CONVERGE", name);
+  mc = phase_start[5];
+  /* The phases tie but for pair m_c + 3839, stronger on phase 0, and pair
+     m_c + 3840, on phase 1, so that a window one pair early or late gives no reload. */
+  if (variant == RELOAD_WINDOW_EDGES) far_pulse_pair = mc + RELOAD_AT - RELOAD_WINDOW - 1;
+
+  /* the mse after m_c + 4092, seen before slot m_c + 4094 */
+  run_to_slot(mc + RELOAD_MSE + 1);
+  mse = mse_by_hand(mc, mc + RELOAD_MSE);
+  CHECK(mse == hek_model_mse(), "reload, %s: mse after m_c + 4092 is %d, ours %lld", name, hek_model_mse(),
+        mse);
+  if (data_slot != 0) {
+    /* Symbol s - 2 is judged in slot s, the first good one, so DATA begins at
+       slot s + 1. A DATA_THR above 15,360 is needed for it (see above). */
+    run_to_slot(mc + data_slot - 1);
+    run(3);
+    write_reg(HEK_MSE_THR, (loss_thr << 16) | 0xFFFFu);
+  }
+  if (stop_slot != 0) {
+    run_to_slot(mc + stop_slot - 1);
+    run(2);
+    write_reg(HEK_TRAIN, HEK_TRAIN_STOP_MASK);
+  }
+  run_to_slot(mc + RELOAD_AT - 1);
+  take_words(&before);
+  run_to_slot(mc + RELOAD_AT);
+  take_words(&after);
+  run_to_slot(mc + RELOAD_AT + 2);
+
+  for (m = mc + RELOAD_AT - RELOAD_WINDOW; m < mc + RELOAD_AT; m++) {
+    if (eq_seen[m] != 3) missing++;
+    a[0] += abs(eq_r[m][0]);
+    a[1] += abs(eq_r[m][1]);
+  }
+  if (variant == RELOAD_WINDOW_EDGES) {
+    long long early = a[1] - a[0] + abs(eq_r[mc + RELOAD_AT - RELOAD_WINDOW - 1][1]) -
+                      abs(eq_r[mc + RELOAD_AT - RELOAD_WINDOW - 1][0]) - abs(eq_r[mc + RELOAD_AT - 1][1]) +
+                      abs(eq_r[mc + RELOAD_AT - 1][0]);
+    long long late = a[1] - a[0] - abs(eq_r[mc + RELOAD_AT - RELOAD_WINDOW][1]) +
+                     abs(eq_r[mc + RELOAD_AT - RELOAD_WINDOW][0]);
+    printf("reload, %s: A_1 - A_0 %lld, %lld a pair early, %lld a pair late\n", name, a[1] - a[0], early, late);
+    CHECK(early <= 0 && late <= 0, "reload, %s: the shifted windows also favour phase 1", name);
+  }
+  expected = role == 1 && mse >= RELOAD_MSE_MIN && a[1 - own] > a[own] && slot_phase[mc + RELOAD_AT] == 5;
+  reloaded = reload_taps(moved);
+  printf("reload, %s: mse %lld, LOSS_THR %u, A_0 %lld, A_1 %lld, slot m_c + 4096 in phase %d, main tap %d"
+         " for z[m_c + 4096]\n",
+         name, mse, loss_thr, a[0], a[1], slot_phase[mc + RELOAD_AT], reloaded ? moved : main_tap);
+  CHECK(missing == 0, "reload, %s: %d pairs of the window without both inputs", name, missing);
+  CHECK(expected == reload_cases[variant].reload, "reload, %s: the case is not met", name);
+  CHECK(reloaded == expected, "reload, %s: taps at slot m_c + 4096 %s the reload's", name,
+        reloaded ? "are" : "are not");
+  if (data_slot != 0) {
+    CHECK(phase_start[6] == mc + data_slot && slot_phase[mc + RELOAD_AT] == 6,
+          "reload, %s: DATA from slot m_c + %lld", name, phase_start[6] - mc);
+  } else if (stop_slot != 0) {
+    CHECK(phase_start[0] == mc + stop_slot, "reload, %s: IDLE from slot m_c + %lld", name, phase_start[0] - mc);
+  } else {
+    CHECK(slot_phase[mc + RELOAD_AT] == 5, "reload, %s: slot m_c + 4096 in phase %d", name,
+          slot_phase[mc + RELOAD_AT]);
+  }
+
+  /* z[m_c + 4096] and q[m_c + 4096] on the words of slot m_c + 4096 */
+  if (hek_m_eq_phase(slot_phase[mc + RELOAD_AT])) {
+    CHECK(z_of[mc + RELOAD_AT] == z_by_hand(after.ffe, mc, mc + RELOAD_AT) &&
+              q_of[mc + RELOAD_AT] == q_by_hand(z_of[mc + RELOAD_AT], after.dfe, mc, mc + RELOAD_AT),
+          "reload, %s: z %d q %d of m_c + 4096 not from the words of its slot", name, z_of[mc + RELOAD_AT],
+          q_of[mc + RELOAD_AT]);
+  } else {
+    CHECK(eq_seen[mc + RELOAD_AT] == 0, "reload, %s: pair m_c + 4096 reached the equalizer", name);
+  }
+
+  /* Without a reload, err[m_c + 4093] moves the words as before. A master
+     holds them to m_c + 8192, and frozen words stay. */
+  if (!expected) {
+    memcpy(f, before.ffe, sizeof(f));
+    memcpy(b, before.dfe, sizeof(b));
+    if (role == 1 && !(ctrl & HEK_CTRL_FFE_FREEZE_MASK)) {
+      ffe_step(f, mc, mc + RELOAD_AT - 3, DEFAULT_GEARS, RELOAD_AT - 3, main_tap);
+      dfe_step(b, mc, mc + RELOAD_AT - 3, DEFAULT_GEARS, RELOAD_AT - 3);
+    }
+    CHECK(words_match(f, after.ffe, 16) && words_match(b, after.dfe, 48),
+          "reload, %s: words at slot m_c + 4096 are not those of the update by err[m_c + 4093]", name);
+    CHECK(role == 0 || !words_match(before.ffe, after.ffe, 16) || (ctrl & HEK_CTRL_FFE_FREEZE_MASK),
+          "reload, %s: err[m_c + 4093] moved no FFE word", name);
+    if (role == 0) CHECK(taps_at_start(main_tap, 0), "reload, master: taps moved at m_c + 4096");
+
+    /* a CONVERGE that ends at slot m_c + 4096 owes the DFE update by err[m_c + 4094] alone */
+    if (stop_slot != 0) {
+      dfe_step(b, mc, mc + RELOAD_AT - 2, DEFAULT_GEARS, RELOAD_AT - 2);
+      run_to_slot(mc + RELOAD_AT + 4);
+      take_words(&after);
+      CHECK(words_match(f, after.ffe, 16) && words_match(b, after.dfe, 48),
+            "reload, %s: words after the STOP are not those of the end of CONVERGE", name);
+    }
+    return;
+  }
+
+  /* the reloaded words hold through the update by err[m_c + 5119], and q takes no DFE */
+  for (s = mc + RELOAD_AT; s <= mc + RELOAD_HOLD + 2; s++) {
+    run_to_slot(s);
+    if (!hek_m_eq_phase(slot_phase[s])) break;
+    if (!reload_taps(moved)) bad++;
+  }
+  for (m = mc + RELOAD_AT; m < s && eq_seen[m] == 3; m++) {
+    if (z_of[m] != start_z(mc, m, moved, 1) || q_of[m] != (int)clamp_signed(16LL * z_of[m], 20, &(long long){0})) {
+      bad++;
+    }
+  }
+  CHECK(bad == 0, "reload, %s: %d slots or symbols from m_c + 4096 to m_c + %lld off the reloaded words", name,
+        bad, s - 1 - mc);
+  if (stop_slot != 0) {
+    CHECK(s == mc + stop_slot && m == mc + RELOAD_AT + 1,
+          "reload, %s: reloaded words for z and q from m_c + 4096 to m_c + %lld, phase %d at slot m_c + %lld",
+          name, m - 1 - mc, slot_phase[s], s - mc);
+    run_to_slot(mc + RELOAD_AT + 8);
+    CHECK(reload_taps(moved), "reload, %s: words moved after the STOP", name);
+    return;
+  }
+  if (ctrl & HEK_CTRL_FFE_FREEZE_MASK) {
+    CHECK(s == mc + RELOAD_HOLD + 3 && reload_taps(moved), "reload, %s: words moved after the hold", name);
+    return;
+  }
+
+  /* Every update from err[m_c + 5120] on, in the gear of k - m_c - 4096,
+     with the taps below the new main tap fixed: gear 1 from 5120, gear 2
+     from 9216. */
+  run_to_slot(mc + RELOAD_HOLD + 2);
+  take_words(&before);
+  {
+    long long wrong_ffe = -1;
+    long long wrong_dfe = -1;
+    long long gear_moves[3] = {0, 0, 0};
+    const long long last = RELOAD_AT + 1024 + 4096 + 64;
+    int first_moved;
+    for (s = mc + RELOAD_HOLD + 3; s <= mc + last + 3; s++) {
+      long long k = s - 3;
+      run_to_slot(s);
+      take_words(&after);
+      memcpy(f, before.ffe, sizeof(f));
+      memcpy(b, before.dfe, sizeof(b));
+      ffe_step(f, mc, k, DEFAULT_GEARS, k - mc - RELOAD_AT, moved);
+      dfe_step(b, mc, k, DEFAULT_GEARS, k - mc - RELOAD_AT);
+      if (wrong_ffe < 0 && !words_match(f, after.ffe, 16)) wrong_ffe = k - mc;
+      if (wrong_dfe < 0 && !words_match(b, after.dfe, 48)) wrong_dfe = k - mc;
+      if (!words_match(before.ffe, after.ffe, 16)) gear_moves[gear_index(DEFAULT_GEARS, k - mc - RELOAD_AT)]++;
+      if (s == mc + RELOAD_HOLD + 3) {
+        first_moved = !words_match(before.ffe, after.ffe, 16) && !words_match(before.dfe, after.dfe, 48);
+        CHECK(first_moved, "reload, %s: err[m_c + 5120] moved no FFE or no DFE word", name);
+      }
+      before = after;
+    }
+    CHECK(wrong_ffe < 0, "reload, %s: FFE words differ after the update by err[m_c + %lld]", name, wrong_ffe);
+    CHECK(wrong_dfe < 0, "reload, %s: DFE words differ after the update by err[m_c + %lld]", name, wrong_dfe);
+    CHECK(gear_moves[0] == 0 && gear_moves[1] > 0 && gear_moves[2] > 0,
+          "reload, %s: FFE moves by gear %lld %lld %lld", name, gear_moves[0], gear_moves[1], gear_moves[2]);
+    CHECK(hek_model_phase() == 5, "reload, %s: phase %d at m_c + %lld", name, hek_model_phase(), last + 3);
+    printf("reload, %s: words checked after err[m_c + 5120] to err[m_c + %lld], FFE moves in gear 1 %lld, gear 2"
+           " %lld\n",
+           name, last, gear_moves[1], gear_moves[2]);
+  }
+
+  /* a later attempt starts again from FFE_MAIN */
+  if (variant == RELOAD_DONE) {
+    write_reg(HEK_TRAIN, HEK_TRAIN_START_MASK);
+    far_on = 0;
+    stand_in_probe();
+    run_until_phase(4, 4000000);
+    far_on = far_line(role);
+    run_until_phase(5, 4000000);
+    run_to_slot(phase_start[5] + 1);
+    CHECK(phase_start[5] > mc && taps_at_start(main_tap, 1), "reload, %s: the next attempt starts off FFE_MAIN",
+          name);
+  }
+}
+
+/* A slave's equalizer driven symbol by symbol with r given by hand, frozen, with
+   ACT_MIN 0, DATA_THR 65,535 and a HOLD_EXP of 15 that never enters DATA. Phase 0
+   carries level, except last at m_c + 4092, and phase 1 carries other. */
+#define HAND_MC 1000
+#define HAND_LAST (HAND_MC + RELOAD_HOLD + 64)
+static struct hek_model hand;
+static int hand_r[HAND_LAST + 1][2];
+static int hand_good[HAND_LAST + 1];
+static int hand_mse[HAND_LAST + 1];
+
+/* z with main tap M and its fixed tap at M - 2, both on the same phase */
+static long long hand_z(long long m, int main_tap) {
+  int p = 1 - (main_tap & 1);
+  long long main_r = m - main_tap / 2 >= HAND_MC ? hand_r[m - main_tap / 2][p] : 0;
+  long long fixed_r = m - (main_tap - 2) / 2 >= HAND_MC ? hand_r[m - (main_tap - 2) / 2][p] : 0;
+  return clamp_signed(floor_shift(4096 * main_r - 384 * fixed_r, 12), 14, &(long long){0});
+}
+
+static void hand_slave(int level, int last, int other, unsigned loss_thr) {
+  long long n;
+  int held = 0;
+  memset(&hand, 0, sizeof(hand));
+  hek_m_init(&hand);
+  hand.role = 1;
+  hand.ctrl = (3u << HEK_CTRL_FFE_MAIN_SHIFT) | HEK_CTRL_FFE_FREEZE_MASK | HEK_CTRL_DFE_FREEZE_MASK | 1u;
+  hand.mse_thr = (loss_thr << 16) | 0xFFFFu;
+  hand.converge = 0x00000F00u;
+  hand.phase = PH_CONVERGE;
+  hand.slot = HAND_MC;
+  hek_m_eq_start(&hand);
+  for (n = HAND_MC; n <= HAND_LAST; n++) {
+    hand_r[n][0] = n == HAND_MC + RELOAD_MSE ? last : level;
+    hand_r[n][1] = other;
+    hand.r_ring[n & (HEK_EQ_RING - 1)][0] = hand_r[n][0];
+    hand.r_ring[n & (HEK_EQ_RING - 1)][1] = hand_r[n][1];
+    hek_m_eq_symbol(&hand, n, PH_CONVERGE);
+    hand_mse[n] = hand.mse;
+
+    /* slot start n + 1 */
+    hand.slot = n + 1;
+    hek_m_eq_judge(&hand, n - 2);
+    if (n - 2 >= HAND_MC) hand_good[n - 2] = hand.hold > held;
+    held = (int)hand.hold;
+    hek_m_eq_update(&hand);
+  }
+}
+
+/* the reload on the mse of 2^14, and the hold for good symbols after it */
+static void test_reload_by_hand(void) {
+  static const struct {
+    const char *name;
+    int level;
+    int last;
+    int other;
+    unsigned loss_thr;
+    long long mse;
+    int reload;
+  } runs[] = {
+      /* |e| = 128 from m_c on settles the mse at 128^2 */
+      {"mse 16384", 142, 142, 200, 0xFFFFu, 16384, 1},
+      /* |e| = 127 settles at 16,129, and e = 180 at m_c + 4092 adds 254 */
+      {"mse 16383", 141, -416, 200, 0u, 16383, 0},
+      {"mse 16384, phase 1 weaker", 142, 142, 100, 0u, 16384, 0},
+  };
+  int i;
+  for (i = 0; i < (int)(sizeof(runs) / sizeof(runs[0])); i++) {
+    long long mse = (1 << 20) - 1;
+    long long checked_mse = -1;
+    long long a[2] = {0, 0};
+    long long first_bad = -1;
+    int reload = 0;
+    int taps;
+    int bad = 0;
+    long long n;
+    hand_slave(runs[i].level, runs[i].last, runs[i].other, runs[i].loss_thr);
+
+    /* our mse, amplitudes and good symbols */
+    for (n = HAND_MC; n <= HAND_LAST - 2; n++) {
+      long long q = clamp_signed(16 * hand_z(n, reload && n - HAND_MC >= RELOAD_AT ? 4 : 3), 20, &(long long){0});
+      long long d = q > 4096 ? 1 : (q < -4096 ? -1 : 0);
+      long long e = clamp_signed(floor_shift(clamp_signed(q - 8192 * d, 20, &(long long){0}), 4), 11,
+                                 &(long long){0});
+      long long hold;
+      int good;
+      mse = clamp_signed(mse + floor_shift(e * e - mse, 6), 21, &(long long){0});
+      if (mse < 0) mse = 0;
+      if (mse > (1 << 20) - 1) mse = (1 << 20) - 1;
+      if (n - HAND_MC >= RELOAD_AT - RELOAD_WINDOW && n - HAND_MC < RELOAD_AT) {
+        a[0] += abs(hand_r[n][0]);
+        a[1] += abs(hand_r[n][1]);
+      }
+      if (n - HAND_MC == RELOAD_MSE) {
+        checked_mse = mse;
+        CHECK(mse == runs[i].mse, "reload by hand, %s: our mse after m_c + 4092 is %lld", runs[i].name, mse);
+        CHECK(hand_mse[n] == mse, "reload by hand, %s: mse after m_c + 4092 is %d, ours %lld", runs[i].name,
+              hand_mse[n], mse);
+      }
+      if (n - HAND_MC == RELOAD_AT - 1) reload = checked_mse >= RELOAD_MSE_MIN && a[1] > a[0];
+      hold = reload && n - HAND_MC >= RELOAD_AT - 1 ? RELOAD_HOLD : 1024;
+      good = mse < 0xFFFF && n - HAND_MC >= 255 && n - HAND_MC >= hold;
+      if (good != hand_good[n]) {
+        if (first_bad < 0) first_bad = n - HAND_MC;
+        bad++;
+      }
+    }
+    taps = hand.main_tap == 4 && hand.ffe[4] == (1 << 18) && hand.ffe[2] == HEK_FFE_PRECURSOR;
+    for (n = 0; n < 16; n++) {
+      if (n != 4 && n != 2 && hand.ffe[n] != 0) taps = 0;
+    }
+    printf("reload by hand, %s: LOSS_THR %u, A_0 %lld, A_1 %lld, main tap %d, good symbols m_c + 4094 %d,"
+           " 4095 %d, 5119 %d, 5120 %d\n",
+           runs[i].name, runs[i].loss_thr, a[0], a[1], hand.main_tap, hand_good[HAND_MC + 4094],
+           hand_good[HAND_MC + 4095], hand_good[HAND_MC + 5119], hand_good[HAND_MC + 5120]);
+    CHECK(reload == runs[i].reload, "reload by hand, %s: the case is not met", runs[i].name);
+    CHECK(reload ? taps : hand.main_tap == 3 && hand.ffe[3] == (1 << 18),
+          "reload by hand, %s: main tap %d after m_c + 4096", runs[i].name, hand.main_tap);
+    CHECK(bad == 0, "reload by hand, %s: %d symbols judged otherwise than ours, the first m_c + %lld", runs[i].name,
+          bad, first_bad);
+    CHECK(hand_good[HAND_MC + 4094] && hand_good[HAND_MC + 4095] != reload &&
+              hand_good[HAND_MC + 5119] != reload && hand_good[HAND_MC + 5120],
+          "reload by hand, %s: good symbols around m_c + 4095 and m_c + 5120 do not follow the %s", runs[i].name,
+          reload ? "reload" : "hold of 1,024");
+  }
+}
+
 int main(void) {
   test_reset_values();
   test_instances();
@@ -3889,6 +4338,17 @@ int main(void) {
   test_data_hold(0);
   test_data_hold(1);
   test_gate();
+  test_reload(RELOAD_DONE);
+  test_reload(RELOAD_LOSS_ZERO);
+  test_reload(RELOAD_TAP_15);
+  test_reload(RELOAD_TIE);
+  test_reload(RELOAD_MASTER);
+  test_reload(RELOAD_DATA_AT_4096);
+  test_reload(RELOAD_STOP_AT_4096);
+  test_reload(RELOAD_STOP_AT_4097);
+  test_reload(RELOAD_FROZEN);
+  test_reload(RELOAD_WINDOW_EDGES);
+  test_reload_by_hand();
   test_cut_slot();
   test_tail_arithmetic();
   test_tail_step_rule();
