@@ -1121,7 +1121,7 @@ reloaded when all of these hold:
 
 - the mse after symbol m_c + 4,092 is at least 2^14 (16,384, a fixed value),
 - A_(1 - p_M) > A_(p_M), and
-- pair m_c + 4,096 is a CONVERGE pair.
+- the phase in force at the start of slot m_c + 4,096 is CONVERGE.
 
 z[m] for m >= m_c + 4,096 then uses f[M'] = 2^18 with M' = M + 1 (M - 1 when M
 is 15), f[M' - 2] = -3 * 2^13 when M' >= 2, and every other tap 0, and q[m] for
@@ -1132,9 +1132,10 @@ their gear ages count from m_c + 4,096, and a symbol m >= m_c + 4,095 is past th
 hold (see CONVERGE and DATA) only when m - m_c >= 5,120. The decision and sample
 histories, the mse, the activity windows, the good-symbol counter and the loop
 (integ, pacc and the count of symbols below ``GATE_THR``) carry on, so a loop that
-already tracks keeps its tracking gain. A tie or an mse below 2^14 leaves M, and
-so does a phase other than CONVERGE at slot m_c + 4,096, in which case the
-equalizer stops as at the end of any CONVERGE. There is one check per attempt, so
+already tracks keeps its tracking gain. A tie, an mse below 2^14 or another
+phase at slot m_c + 4,096 (DATA, or the end of the attempt) leaves M, and a
+reload made at that slot start stands even if the strobes then stop. There is one
+check per attempt, so
 a reloaded slave is never moved back, and the next attempt starts again from
 ``FFE_MAIN``. ``TIMING_FREEZE``, ``FFE_FREEZE`` and ``DFE_FREEZE`` do not take
 part, because the reload loads taps as the load at m_c does. Master mode keeps its
