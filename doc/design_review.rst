@@ -833,7 +833,7 @@ arithmetic, and figures in the fixes name the run that measured them.
        reload, so DATA can begin at slot m_c + 4,096 to 4,098 on taps that were
        just reloaded and do not adapt until err[m_c + 5,120].
      - major (settings other than the defaults)
-     - A reload needs pair m_c + 4,096 to be a CONVERGE pair, symbols from
+     - A reload needs CONVERGE at the start of slot m_c + 4,096, symbols from
        m_c + 4,095 on are past the hold only at m - m_c >= 5,120 after a reload,
        and a relation row requires ``DATA_THR`` <= 15,360, so symbols 4,093 and
        4,094 are not good when the reload is called for.
@@ -851,8 +851,9 @@ arithmetic, and figures in the fixes name the run that measured them.
        violation, ``CONV_TIMEOUT`` = 4) left open whether readback shows the
        reloaded taps.
      - moderate
-     - The reload needs pair m_c + 4,096 to be a CONVERGE pair. Otherwise the
-       equalizer stops as at the end of any CONVERGE.
+     - The reload needs CONVERGE at the start of slot m_c + 4,096. An attempt that
+       ends there keeps its taps as at the end of any CONVERGE. The same gap at the
+       master's reload at m_c + 8,192 was not taken up (a listed weakness).
      - ``make model-test``
    * - A5
      - The cycle at which ``LOSS_THR`` was sampled for the check was not given.
