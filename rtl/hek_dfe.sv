@@ -115,6 +115,7 @@ module hek_dfe
   logic pass_active_q;
   logic pass_update_q;
   logic pass_clear_q;
+  logic pass_zero_q;
   logic pass_pending_q;
   logic [WordIndexWidth-1:0] pass_count_q;
   logic pass_first_q;
@@ -210,6 +211,7 @@ module hek_dfe
       pass_active_q  <= 1'b1;
       pass_update_q  <= 1'b0;
       pass_clear_q   <= 1'b1;
+      pass_zero_q    <= 1'b0;
       pass_pending_q <= 1'b0;
       pass_count_q   <= '0;
       pass_first_q   <= 1'b1;
@@ -217,6 +219,7 @@ module hek_dfe
       pass_active_q  <= 1'b1;
       pass_update_q  <= 1'b0;
       pass_clear_q   <= 1'b1;
+      pass_zero_q    <= 1'b0;
       pass_pending_q <= 1'b0;
       pass_count_q   <= '0;
       pass_first_q   <= 1'b1;
@@ -226,6 +229,9 @@ module hek_dfe
         pass_active_q <= 1'b1;
         pass_update_q <= start_update;
         pass_clear_q  <= 1'b0;
+        // After the FFE restarts a slave's taps, the next pass writes zero taps and leaves
+        // the sum at zero, while the decision history goes on.
+        pass_zero_q   <= start_update && ffe_i.restart;
         pass_count_q  <= '0;
         pass_first_q  <= 1'b1;
       end else if (pass_active_q) begin
@@ -334,8 +340,11 @@ module hek_dfe
   // shift, whose step is zero. That also covers the master's gear age, which wraps
   // early in its hold.
 
-  assign lms_hold = ffe_age_i <= eq_hold_symbols(ctl_i.role) + GearAgeWidth'(1'b1);
-  assign gear_age = ffe_age_i - (GearAgeWidth'(UpdateAgeLag) + gear_age_offset(ctl_i.role));
+  logic [GearAgeWidth-1:0] gear_offset;
+
+  assign gear_offset = gear_age_offset(ctl_i.role, ffe_i.reloaded);
+  assign lms_hold = ffe_age_i <= gear_offset + GearAgeWidth'(EqHoldSymbols + 1);
+  assign gear_age = ffe_age_i - (GearAgeWidth'(UpdateAgeLag) + gear_offset);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,7 +368,7 @@ module hek_dfe
       end else if (direction == -2'sd1) begin
         updated = updated - step_wide;
       end
-      if (pass_clear_q) begin
+      if (pass_clear_q || pass_zero_q) begin
         tail[bank] = '0;
       end else if (!pass_update_q) begin
         tail[bank] = head[bank];
@@ -420,7 +429,7 @@ module hek_dfe
     end else if (start_update) begin
       // the slicer has taken the sum in this cycle, and the next pass starts from zero
       sum_q <= '0;
-    end else if (pass_active_q && pass_update_q) begin
+    end else if (pass_active_q && pass_update_q && !pass_zero_q) begin
       sum_q <= sum_d;
     end
   end
@@ -661,7 +670,7 @@ module hek_dfe
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank_checks
     // an LMS write moves the word towards its step and never past the other limit
-    `HEK_ASSERT(a_lms_no_wrap, !(pass_active_q && pass_update_q) || ((sym_mul(
+    `HEK_ASSERT(a_lms_no_wrap, !(pass_active_q && pass_update_q && !pass_zero_q) || ((sym_mul(
                 error_sign_q, update_symbol[bank]
                 ) != 2'sd1 || tail[bank] >= head[bank]) && (sym_mul(
                 error_sign_q, update_symbol[bank]) != -2'sd1 || tail[bank] <= head[bank])))

@@ -3,24 +3,29 @@
 // odd taps on the phase-0 samples, each bank with its own multiplier and LMS adder. The
 // arrival of a pair's phase-1 sample starts an 8-cycle pass in which every word passes the
 // head once, feeding the multiplier, and returns to the tail updated by err[m-2]. In slave
-// mode the taps ahead of the main tap stay at their start values.
+// mode the taps ahead of the main tap stay at their start values. Both roles measure the
+// two phases before a check and can restart the taps on the stronger one.
 module hek_ffe
   import hek_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  hek_ctl_t                         ctl_i,
-    input  hek_cfg_t                         cfg_i,
-    input  hek_rsample_t                     eq_i,
-    input  hek_slicer_t                      slicer_i,
-    input  hek_coef_req_t                    coef_req_i,
-    output hek_ffe_out_t                     ffe_o,
-    output hek_measure_t                     measure_o,
-    output logic          [GearAgeWidth-1:0] age_o,
-    input  hek_sym_t                         measure_sign_i,
-    input  hek_mul_req_t                     mul_req_i,
-    output logic signed   [ MulSumWidth-1:0] mul_sum_o,
-    output hek_coef_rsp_t                    coef_rsp_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  hek_ctl_t                          ctl_i,
+    input  hek_cfg_t                          cfg_i,
+    input  hek_rsample_t                      eq_i,
+    input  hek_slicer_t                       slicer_i,
+    // the main tap check reads the loss flag
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hek_eq_status_t                    eq_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  hek_coef_req_t                     coef_req_i,
+    output hek_ffe_out_t                      ffe_o,
+    output hek_measure_t                      measure_o,
+    output logic           [GearAgeWidth-1:0] age_o,
+    input  hek_sym_t                          measure_sign_i,
+    input  hek_mul_req_t                      mul_req_i,
+    output logic signed    [ MulSumWidth-1:0] mul_sum_o,
+    output hek_coef_rsp_t                     coef_rsp_o
 );
 
   `include "hek_assert.svh"
@@ -43,6 +48,11 @@ module hek_ffe
   localparam int unsigned ErrCountWidth = 2;
   localparam int unsigned IdleWait = 7;
   localparam int unsigned IdleWidth = 3;
+  localparam int unsigned MeasureWindowBit = $clog2(MasterMeasurePairs);
+  // ring places of the pair's phase-1 and phase-0 samples in pass cycles 2 and 3
+  localparam int unsigned MeasureHead = 2;
+  localparam int unsigned Phase1Place = HistDepth - MeasureHead;
+  localparam int unsigned Phase0Place = HistDepth - MeasureHead - 1;
 
   localparam logic signed [FfeWordWidth-1:0] WordZero = '0;
   localparam logic signed [FfeWordWidth-1:0] UnitTap = FfeWordWidth'(1) << UnitTapBit;
@@ -72,6 +82,7 @@ module hek_ffe
   logic idle_turn;
   logic rotate;
   logic pass_end;
+  logic data_q;
 
   // A pair that closes while a pass still runs (a slot cut short by an extra strobe)
   // waits here and starts its pass as soon as the banks are free.
@@ -167,16 +178,19 @@ module hek_ffe
   logic [HeadWidth-1:0] head_next;
   logic multiply_live_q;
   logic update_live_q;
+  logic [GearAgeWidth-1:0] gear_offset;
   logic [GearAgeWidth-1:0] hold_end;
   logic lms_hold;
+  logic reloaded_q;
 
-  // The master's gear age wraps below m_c + 7168, where every update is held anyway.
-  assign gear_age  = age_q - (GearAgeWidth'(LmsLag) + gear_age_offset(ctl_i.role));
+  // The gear age wraps below the start of the gears, where every update is held anyway.
+  assign gear_offset = gear_age_offset(ctl_i.role, reloaded_q);
+  assign gear_age = age_q - (GearAgeWidth'(LmsLag) + gear_offset);
   assign head_next = head_q + HeadWidth'(rotate);
 
   // errors of the hold leave the taps alone
-  assign hold_end  = eq_hold_symbols(ctl_i.role) + GearAgeWidth'(LmsLag);
-  assign lms_hold  = age_q < hold_end;
+  assign hold_end = gear_offset + GearAgeWidth'(EqHoldSymbols + LmsLag);
+  assign lms_hold = age_q < hold_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -326,37 +340,61 @@ module hek_ffe
     end
   end
 
-  // main tap phase in master mode
-  // Over the last 256 pairs of the hold (m_c + 7936 to m_c + 8191) every sample goes to
-  // the timing loop, whose integrator is idle in master mode and sums abs(r) of phase 1
-  // minus that of phase 0. The main tap moves when the other phase is the stronger one,
-  // and the pass of z[m_c + 8192] reads the new start values.
-  localparam int unsigned MeasureLast = MasterMeasureFirst + MasterMeasurePairs - 1;
-
-  logic measure_q;
+  // main tap phase
+  // Over the 256 pairs before the check (m_c + 7936 to m_c + 8191 in master mode, m_c + 3840
+  // to m_c + 4095 in slave mode) each pass sends abs(r) of its phase-1 sample and minus
+  // abs(r) of its phase-0 sample to the timing loop, which sums them in pass cycles 2 and 3
+  // with the integrator's adder. At the end of the last pass the master always restarts its
+  // taps, on the other phase when that is the stronger one, and the next pass reads the new
+  // start values. A slave restarts only to move to the stronger phase, and only when its mse
+  // after symbol m_c + 4092 was above LOSS_THR and pair m_c + 4095 is a CONVERGE pair.
+  logic measure_window;
+  logic measure_cycle;
+  logic measure_phase;
   logic measure_negate;
-  logic signed [EqWidth-1:0] measure_term;
-  logic measure_open;
-  logic measure_close;
+  logic signed [EqWidth-1:0] measure_sample;
+  logic mse_check;
+  logic mse_high_q;
+  logic reload_check;
+  logic slave_reload;
 
-  // the window opens after the insert of the pair before it, whose samples are all in
-  assign measure_open = insert && age_q == GearAgeWidth'(MasterMeasureFirst - 1);
-  assign measure_close = insert && age_q == GearAgeWidth'(MeasureLast);
+  // the two windows differ in one bit of the count
+  assign measure_window = age_q >> MeasureWindowBit == measure_first(
+      ctl_i.role
+  ) >> MeasureWindowBit;
+  assign measure_cycle = pass_q && measure_window
+      && (head_q == HeadWidth'(MeasureHead) || head_q == HeadWidth'(MeasureHead + 1));
+  assign measure_phase = head_q == HeadWidth'(MeasureHead);
+  assign measure_sample = measure_phase ? history_q[0][Phase1Place] : history_q[1][Phase0Place];
   // +abs for phase 1, -abs for phase 0, sent as the ones' complement and a carry so that
   // no incrementer sits in the path to the integrator
-  assign measure_negate = eq_i.phase == eq_i.value[EqWidth-1];
-  assign measure_term = eq_i.value ^ $signed({EqWidth{measure_negate}});
-  assign reload = !ctl_i.role && pass_end && age_q == GearAgeWidth'(MeasureLast);
+  assign measure_negate = measure_phase == measure_sample[EqWidth-1];
+
+  // The mse of symbol m - 1 is in at the end of pass m, and no activity window ends at
+  // symbol m_c + 4092, so the loss flag is the mse against LOSS_THR alone.
+  assign mse_check = pass_end && measure_window
+      && age_q[MeasureWindowBit-1:0] == MeasureWindowBit'(MasterMeasurePairs - 3);
+  assign reload_check = pass_end && measure_window && age_q[MeasureWindowBit-1:0] == '1;
   // an even main tap sits on phase 1
   assign main_tap_move = main_tap_q[0] ? measure_sign_i == 2'sd1 : measure_sign_i == -2'sd1;
+  assign slave_reload = reload_check && ctl_i.role && main_tap_move && mse_high_q && !data_q;
+  assign reload = reload_check && (!ctl_i.role || slave_reload);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      measure_q <= 1'b0;
-    end else if (ctl_i.converge_start || measure_close) begin
-      measure_q <= 1'b0;
-    end else if (measure_open) begin
-      measure_q <= !ctl_i.role;
+      mse_high_q <= 1'b0;
+    end else if (mse_check) begin
+      mse_high_q <= eq_status_i.loss;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reloaded_q <= 1'b0;
+    end else if (ctl_i.converge_start) begin
+      reloaded_q <= 1'b0;
+    end else if (slave_reload) begin
+      reloaded_q <= 1'b1;
     end
   end
 
@@ -427,7 +465,6 @@ module hek_ffe
   logic signed [AccWidth-1:0] acc_q;
   logic signed [AccWidth-1:0] acc_base;
   logic signed [AccWidth-1:0] acc_d;
-  logic data_q;
   logic out_valid_q;
   logic out_data_q;
 
@@ -438,9 +475,9 @@ module hek_ffe
     end
   end
 
-  assign measure_o.valid = measure_q && eq_i.valid;
-  assign measure_o.carry = measure_o.valid && measure_negate;
-  assign measure_o.value = measure_term;
+  assign measure_o.valid = measure_cycle;
+  assign measure_o.carry = measure_cycle && measure_negate;
+  assign measure_o.value = measure_sample ^ $signed({EqWidth{measure_negate}});
 
   assign mul_sum_o = product_q;
 
@@ -479,7 +516,9 @@ module hek_ffe
 
   always_comb begin
     ffe_o.valid = out_valid_q;
-    ffe_o.data  = out_data_q;
+    ffe_o.data = out_data_q;
+    ffe_o.reloaded = reloaded_q;
+    ffe_o.restart = reloaded_q && start_values_q;
     if (out_full > OutFullWidth'(OutMax)) begin
       ffe_o.value = OutMax;
     end else if (out_full < OutFullWidth'(OutMin)) begin
@@ -537,6 +576,21 @@ module hek_ffe
   // assertions
   logic signed [AccWidth:0] acc_check;
 
+`ifndef SYNTHESIS
+  // pairs since the first CONVERGE slot, counted apart from age_q
+  int unsigned pairs_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pairs_seen_q <= 0;
+    end else if (ctl_i.converge_start) begin
+      pairs_seen_q <= 0;
+    end else if (insert) begin
+      pairs_seen_q <= pairs_seen_q + 1;
+    end
+  end
+`endif
+
   assign acc_check = (AccWidth + 1)'(acc_base) + (AccWidth + 1)'(product_q);
 
   `HEK_ASSERT_KNOWN(a_eq_known, eq_i.valid)
@@ -568,9 +622,15 @@ module hek_ffe
   // failed, so a loan can fall in BACKOFF, QUIET or IDLE, but never in an equalizer phase.
   `HEK_ASSERT(a_loan_phase, mul_req_i.valid |-> !(ctl_i.phase inside {PhConverge, PhData}))
   `HEK_ASSERT_KNOWN(a_loan_known, mul_req_i.valid)
+  // a slave reloads once per attempt, at the end of the pass of pair m_c + 4095
+  `HEK_ASSERT(a_reload_slave_only, reloaded_q |-> ctl_i.role)
+  `HEK_ASSERT(a_reload_once, slave_reload |-> !reloaded_q)
+  `HEK_ASSERT(a_reload_at_check, slave_reload |-> pass_end && pairs_seen_q == SlaveReloadSymbols)
   `HEK_COVER(c_idle_turn, idle_turn && head_q == '0)
   `HEK_COVER(c_deferred_pair, insert && deferred_q)
   `HEK_COVER(c_main_tap_moved, reload && main_tap_move)
+  `HEK_COVER(c_slave_reload, slave_reload)
+  `HEK_COVER(c_slave_kept_on_mse, reload_check && ctl_i.role && main_tap_move && !mse_high_q)
   `HEK_COVER(c_capture_in_pass, capture && pass_q)
   `HEK_COVER(c_tap_saturated, updating && tail_word[0] == WordMax)
 

@@ -58,6 +58,9 @@ package hek_pkg;
   localparam int unsigned MasterHoldSymbols = 8192;
   localparam int unsigned MasterMeasurePairs = 256;
   localparam int unsigned MasterMeasureFirst = MasterHoldSymbols - MasterMeasurePairs;
+  // a slave far from the pulse peak moves its main tap at this symbol after m_c
+  localparam int unsigned SlaveReloadSymbols = 4096;
+  localparam int unsigned SlaveMeasureFirst = SlaveReloadSymbols - MasterMeasurePairs;
   // the slave's timing loop runs from this symbol after m_c
   localparam int unsigned TimingStartSymbols = 256;
   // it tracks after this many symbols in a row with the mse below GATE_THR
@@ -176,9 +179,13 @@ package hek_pkg;
     logic signed [DcWidth-1:0] value;
   } hek_dc_seed_t;
 
+  // reloaded marks a slave whose FFE moved its main tap in this attempt, and restart the
+  // symbol whose pass made that move, after which the DFE taps start again from zero
   typedef struct packed {
     logic valid;
     logic data;
+    logic reloaded;
+    logic restart;
     logic signed [FfeOutWidth-1:0] value;
   } hek_ffe_out_t;
 
@@ -420,13 +427,22 @@ package hek_pkg;
     return role ? GearAgeWidth'(EqHoldSymbols) : GearAgeWidth'(MasterHoldSymbols);
   endfunction
 
-  // what the FFE and DFE take off their symbol count before the gear lookup, by role
-  function automatic logic [GearAgeWidth-1:0] gear_age_offset(logic role);
-    return role ? '0 : GearAgeWidth'(MasterGearOffset);
+  // what the FFE and DFE take off their symbol count before the gear lookup, by role and
+  // by whether a slave has reloaded its FFE; their hold ends EqHoldSymbols later
+  function automatic logic [GearAgeWidth-1:0] gear_age_offset(logic role, logic reloaded);
+    if (!role) begin
+      return GearAgeWidth'(MasterGearOffset);
+    end
+    return reloaded ? GearAgeWidth'(SlaveReloadSymbols) : '0;
   endfunction
 
-  // from hek_ffe to hek_timing in master mode: a term of the main tap's phase
-  // measurement, value plus carry, which the loop's idle integrator sums
+  // first pair of the main tap measurement, by role
+  function automatic logic [GearAgeWidth-1:0] measure_first(logic role);
+    return role ? GearAgeWidth'(SlaveMeasureFirst) : GearAgeWidth'(MasterMeasureFirst);
+  endfunction
+
+  // from hek_ffe to hek_timing: a term of the main tap's phase measurement, value plus
+  // carry, which the loop's integrator adder sums in a cycle it has free
   typedef struct packed {
     logic valid;
     logic carry;

@@ -37,6 +37,8 @@ module hek_timing
   localparam int unsigned StepExpBase = 14;
   localparam int unsigned QueueDepth = 3;
   localparam int unsigned AcquireWidth = $clog2(TimingAcquireSymbols) + 1;
+  // abs(r) over the measured pairs of one phase less that of the other
+  localparam int unsigned MeasureWidth = EqWidth + unsigned'($clog2(MasterMeasurePairs)) + 1;
   localparam int unsigned AgeWidth = 5;
   localparam logic [AgeWidth-1:0] AgeStep = AgeWidth'(TimingStepCycles);
   localparam logic [AgeWidth-1:0] AgeFirstStep = AgeWidth'(TimingStepCycles - 2);
@@ -50,6 +52,7 @@ module hek_timing
   typedef logic signed [ShiftedWidth-1:0] shifted_t;
   typedef logic signed [TermWidth-1:0] term_t;
   typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [MeasureWidth-1:0] measure_t;
 
   localparam integ_t IntegMax = integ_t'(2 ** (IntegWidth - 1) - 1);
   localparam integ_t IntegMin = integ_t'(-(2 ** (IntegWidth - 1)));
@@ -246,6 +249,8 @@ module hek_timing
   // Loop filter
   // In the step cycle the adder of the phase sum takes 2^e off pacc towards zero.
   logic measure_run;
+  measure_t measure_sum_q;
+  integ_t integ_base;
   logic loop_fire;
   logic loop_later;
   logic loop_earlier;
@@ -265,15 +270,18 @@ module hek_timing
   integ_t sum_integ;
   pacc_t pacc_sum;
 
-  assign measure_run = measure_i.valid && !ctl_i.role;
+  assign measure_run = measure_i.valid;
   assign step_exp = 5'(StepExpBase) + 5'(symbol_cfg.ki_shift);
   // ones from the step bit up, which is -2^(14 + KI_SHIFT)
   assign step_mask = {PaccWidth{1'b1}} << step_exp;
 
-  // integrator, which sums the main tap measurement of hek_ffe in master mode
+  // integrator
+  // The FFE sends its main tap measurement in pass cycles, which never meet a symbol
+  // of the loop, so the measurement borrows the integrator's adder and keeps its own sum.
   always_comb begin
     integ_term = measure_run ? DetectorWidth'(measure_i.value) : detector;
-    integ_full = (IntegWidth + 1)'(integ_q) + (IntegWidth + 1)'(integ_term)
+    integ_base = measure_run ? IntegWidth'(measure_sum_q) : integ_q;
+    integ_full = (IntegWidth + 1)'(integ_base) + (IntegWidth + 1)'(integ_term)
         + (IntegWidth + 1)'($signed({1'b0, measure_run && measure_i.carry}));
     if (integ_full > (IntegWidth + 1)'(IntegMax)) begin
       integ_d = IntegMax;
@@ -327,13 +335,18 @@ module hek_timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       integ_q <= '0;
-      pacc_q  <= '0;
+      pacc_q <= '0;
+      measure_sum_q <= '0;
     end else if (ctl_i.converge_start) begin
       integ_q <= '0;
-      pacc_q  <= '0;
+      pacc_q <= '0;
+      measure_sum_q <= '0;
     end else begin
-      if (loop_run || measure_run) begin
+      if (loop_run) begin
         integ_q <= integ_d;
+      end
+      if (measure_run) begin
+        measure_sum_q <= measure_t'(integ_full);
       end
       if (run_q || loop_fire) begin
         pacc_q <= pacc_sum;
@@ -341,11 +354,10 @@ module hek_timing
     end
   end
 
-  // In master mode the loop never runs, so the integrator holds the main tap measurement.
   always_comb begin
-    if (integ_q == '0) begin
+    if (measure_sum_q == '0) begin
       measure_sign_o = 2'sd0;
-    end else if (integ_q < 0) begin
+    end else if (measure_sum_q < 0) begin
       measure_sign_o = -2'sd1;
     end else begin
       measure_sign_o = 2'sd1;
@@ -638,7 +650,7 @@ module hek_timing
   )) + (SlicerWidth + 2)'($signed(
       {1'b0, early_carry}
   ));
-  assign integ_exact = (IntegWidth + 2)'(integ_q) + (IntegWidth + 2)'(integ_term)
+  assign integ_exact = (IntegWidth + 2)'(integ_base) + (IntegWidth + 2)'(integ_term)
       + (IntegWidth + 2)'($signed(
       {1'b0, measure_run && measure_i.carry}
   ));
@@ -677,7 +689,10 @@ module hek_timing
   `HEK_ASSERT(a_gain_while_tracking, run_q && tracking |-> loop_gain == symbol_cfg.gain)
   `HEK_ASSERT(
       a_integ_saturates,
-      !(loop_run || measure_run) || (integ_exact > (IntegWidth + 2)'(IntegMax) ? integ_d == IntegMax : integ_exact < (IntegWidth + 2)'(IntegMin) ? integ_d == IntegMin : (IntegWidth + 2)'(integ_d) == integ_exact))
+      !loop_run || (integ_exact > (IntegWidth + 2)'(IntegMax) ? integ_d == IntegMax : integ_exact < (IntegWidth + 2)'(IntegMin) ? integ_d == IntegMin : (IntegWidth + 2)'(integ_d) == integ_exact))
+  // the measurement never wraps its sum, whose terms are at most 2^(EqWidth - 1)
+  `HEK_ASSERT(a_measure_exact,
+              measure_run |-> (IntegWidth + 2)'(measure_t'(integ_full)) == integ_exact)
   `HEK_ASSERT(
       a_pacc_clip_exact,
       !run_q || (pacc_exact > (ShiftedWidth + 2)'(PaccMax) ? pacc_sum == PaccMax : pacc_exact < (ShiftedWidth + 2)'(PaccMin) ? pacc_sum == PaccMin : (ShiftedWidth + 2)'(pacc_sum) == pacc_exact))

@@ -106,7 +106,7 @@ bind hek_dfe hek_dfe_props u_ffe_props (
     .rst_ni   (rst_ni),
     .rotate   (pass_active_q),
     .updating (pass_update_q),
-    .clearing (pass_clear_q),
+    .clearing (pass_clear_q || pass_zero_q),
     .head_word(head),
     .bank_q   (bank_q)
 );
