@@ -113,6 +113,9 @@ module hek_dfe_tb;
     longint saturations;
     longint q_saturations;
     bit slave;
+    // the symbol whose pass moves a slave's FFE main tap, -1 for none
+    int reload_at;
+    longint zeroed;
     longint held;
     // symbols that only the hold kept from being good, by role, and hold ends where the
     // last symbol of the hold and the first after it both had a low MSE and activity
@@ -152,6 +155,7 @@ module hek_dfe_tb;
 
     function void start(bit role);
       slave = role;
+      reload_at = -1;
       for (int i = 1; i <= NumTaps; i++) b[i] = 0;
       age = 0;
       mse = (1 << 20) - 1;
@@ -164,13 +168,21 @@ module hek_dfe_tb;
       return slave ? SlaveHold : MasterHold;
     endfunction
 
+    // a reloaded slave holds its updates and counts its gears from m_c + 4096, from the
+    // update of the pass after the reload on
+    function int gear_start(int k);
+      if (!slave) return MasterGearStart;
+      return reload_at >= 0 && k >= reload_at - 1 ? reload_at + 1 : 0;
+    endfunction
+
     // the update driven by err[k], with the configuration in force for it
     function void apply_update(ref int taps[1:NumTaps], input int k);
       int step;
       // the errors of the hold make no update
-      if (k < 0 || cfg_of[k+1].freeze || k < hold_symbols()) return;
+      if (k < 0 || cfg_of[k+1].freeze || k < (slave ? gear_start(k) + SlaveHold : MasterHold))
+        return;
       // the master's gears count from m_c + 7168
-      step = gear_step(cfg_of[k+1].gears, slave ? k : k - MasterGearStart);
+      step = gear_step(cfg_of[k+1].gears, k - gear_start(k));
       for (int i = 1; i <= NumTaps; i++) begin
         int next = sat(longint'(taps[i]) + sgn(err_of[k]) * hist(k - i) * step, 16);
         if (next != taps[i] + sgn(err_of[k]) * hist(k - i) * step) saturations++;
@@ -186,10 +198,18 @@ module hek_dfe_tb;
 
     function symbol_t symbol(int z, update_cfg_t ucfg, int act_min, int data_thr, int loss_thr);
       symbol_t s;
-      longint full = 16 * longint'(z) - feedback();
+      longint full;
       int e;
       bit window_end;
-      s.q = sat(full, 20);
+      // the taps are zero for the symbol after the reload
+      if (age == reload_at + 1) begin
+        for (int i = 1; i <= NumTaps; i++) begin
+          if (b[i] != 0) zeroed++;
+          b[i] = 0;
+        end
+      end
+      full = 16 * longint'(z) - feedback();
+      s.q  = sat(full, 20);
       if (s.q != full) q_saturations++;
       s.d = decide(s.q);
       s.err = sat(longint'(s.q) - 8192 * s.d, 20);
@@ -225,6 +245,7 @@ module hek_dfe_tb;
     function int settled_tap(int index);
       int taps[1:NumTaps];
       taps = b;
+      if (age == reload_at + 1) taps = '{default: 0};
       apply_update(taps, age - 2);
       return taps[index];
     endfunction
@@ -314,6 +335,8 @@ module hek_dfe_tb;
     ffe.valid = 1'b1;
     ffe.data = data_pairs;
     ffe.value = 14'(z);
+    ffe.reloaded = model.reload_at >= 0 && model.age >= model.reload_at;
+    ffe.restart = model.age == model.reload_at;
     // the FFE has finished the pass of this symbol and counts it
     ffe_age = GearAgeWidth'(model.age + 1);
     x.cycle = cyc + 1;
@@ -525,7 +548,7 @@ module hek_dfe_tb;
     slot_starts.delete();
     decision_waiting = 0;
     last_pcs_symbol = 0;
-    req_open  = 0;
+    req_open = 0;
     stream_on = 0;
     drive_idle();
     phase_next = PhIdle;
@@ -628,6 +651,16 @@ module hek_dfe_tb;
     z_mode = 0;
     run_symbols(600);
 
+    // a slave whose FFE reloads with the pass of symbol m_c + 4095, its taps pushed away
+    // from zero before
+    stop_stream(PhIdle, 30);
+    converge_start();
+    model.reload_at = 4095;
+    z_mode = 2;
+    run_symbols(4300);
+    z_mode = 0;
+    run_symbols(1300);
+
     role_next = 1'b0;
 
     // strobes stop in CONVERGE, then the phase machine gives up
@@ -666,6 +699,7 @@ module hek_dfe_tb;
     check(model.saturations > 0 && model.q_saturations > 0, "saturation reached in the model");
     check(pcs_seen > 1000, "decisions delivered");
     check(model.held > 1000, "errors held in slave mode");
+    check(model.zeroed > 10, "taps zeroed by a slave's reload");
     check(model.good_but_held[0] > 0 && model.good_but_held[1] > 0,
           "symbols kept from being good by the hold in both modes");
     check(model.hold_edges[0] > 0 && model.hold_edges[1] > 0,

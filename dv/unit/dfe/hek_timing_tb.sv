@@ -131,10 +131,14 @@ module hek_timing_tb;
   longint state_checks;
   longint exact_steps;
 
-  // master mode: the integrator sums the FFE's main tap measurement instead
+  // the FFE's main tap measurement, in either role summed with the integrator's adder in
+  // cycles without a symbol, at most 512 terms an attempt as from the FFE
+  localparam int MeasureTermsMax = 512;
   bit measure_on;
   longint measure_sum;
   longint measure_terms;
+  int attempt_terms;
+  longint slave_terms;
 
   function automatic void loop_symbol(longint m);
     int kp = int'(cfg.kp_shift);
@@ -145,8 +149,8 @@ module hek_timing_tb;
     int d = slice(q);
     longint u = longint'(d_before) * q - longint'(d) * q_before;
     longint sum;
-    q_before = q;
-    d_before = d;
+    q_before   = q;
+    d_before   = d;
     role_of[m] = ctl.role;
     if (!ctl.role) return;
     // the judgment of m counts for the gain of m + 1 on, frozen loop or not
@@ -156,7 +160,7 @@ module hek_timing_tb;
     if (!tracking) begin
       below_run = below_of[m] ? below_run + 1 : 0;
       if (below_run >= TimingAcquireSymbols) begin
-        tracking = 1;
+        tracking   = 1;
         track_from = m + 1;
       end
     end
@@ -265,11 +269,13 @@ module hek_timing_tb;
       return;
     end
     sym = rand_range(-1, 1);
-    q_of[n] = sat(longint'(level * sym + beta * sym_before + rand_range(-noise, noise)),
-                  SlicerWidth);
+    q_of[n] =
+        sat(longint'(level * sym + beta * sym_before + rand_range(-noise, noise)), SlicerWidth);
     sym_before = sym;
     if (wild || (!tame && rand_range(0, 49) == 0)) begin
-      case (rand_range(0, 3))
+      case (rand_range(
+          0, 3
+      ))
         0: q_of[n] = SlicerMax;
         1: q_of[n] = SlicerMin;
         default: q_of[n] = longint'(rand_range(int'(SlicerMin), int'(SlicerMax)));
@@ -314,8 +320,8 @@ module hek_timing_tb;
       slot_len = rand_range(9, 11);
       if (pause_next) slot_len += rand_range(8, 20);
       pause_next = 0;
-      ctl.phase = phase_next;
-      ctl.role = role_next;
+      ctl.phase  = phase_next;
+      ctl.role   = role_next;
       if (slot_plan.size() > 0) begin
         slot_plan_t plan = slot_plan.pop_front();
         slot_len = plan.len;
@@ -379,8 +385,10 @@ module hek_timing_tb;
         check_queue.push_back(e.symbol);
         check_cycle.push_back(cyc + 3);
       end
-    end else if (measure_on && rand_range(0, 4) == 0) begin
+    end else if (measure_on && attempt_terms < MeasureTermsMax && rand_range(0, 4) == 0) begin
       longint term = rand_range(-2048, 2047);
+      attempt_terms++;
+      if (ctl.role) slave_terms++;
       measure.valid = 1'b1;
       measure.carry = rand_range(0, 1) == 1;
       measure.value = EqWidth'(term);
@@ -390,8 +398,14 @@ module hek_timing_tb;
       longint m = check_queue.pop_front();
       void'(check_cycle.pop_front());
       check(longint'(dut.integ_q) == integ_after[m] && longint'(dut.pacc_q) == pacc_after[m],
-            $sformatf("loop words after symbol %0d: %0d %0d, expected %0d %0d", m,
-                      dut.integ_q, dut.pacc_q, integ_after[m], pacc_after[m]));
+            $sformatf(
+            "loop words after symbol %0d: %0d %0d, expected %0d %0d",
+            m,
+            dut.integ_q,
+            dut.pacc_q,
+            integ_after[m],
+            pacc_after[m]
+            ));
       check(dut.tracking == tracking_after[m], $sformatf(
             "symbol %0d: tracking %0b, expected %0b", m, dut.tracking, tracking_after[m]));
       state_checks++;
@@ -406,19 +420,25 @@ module hek_timing_tb;
 
     // expected output in this cycle
     #1;
-    // in slave mode the sign follows the loop's own integrator and nobody reads it
-    if (!ctl.role && !ctl.converge_start)
+    if (!ctl.converge_start)
       check(measure_sign == 2'((measure_sum > 0) - (measure_sum < 0)), $sformatf(
             "measure sign %0d with a sum of %0d", measure_sign, measure_sum));
-    if (ctl.converge_start) measure_sum = 0;
-    else if (measure.valid && !ctl.role) begin
+    if (ctl.converge_start) begin
+      measure_sum   = 0;
+      attempt_terms = 0;
+    end else if (measure.valid) begin
       measure_sum += longint'(measure.value) + longint'(measure.carry);
     end
     expect_step = (due || loop_now) && slot_pos == StepCycle;
     expect_dir  = due ? due_dir : loop_now_dir;
     check(pi_step == expect_step, $sformatf(
-          "slot %0d: step %0b, expected %0b (manual %0b, loop %0b)", slot_index, pi_step,
-          expect_step, due, loop_now));
+          "slot %0d: step %0b, expected %0b (manual %0b, loop %0b)",
+          slot_index,
+          pi_step,
+          expect_step,
+          due,
+          loop_now
+          ));
     if (pi_step && expect_step) begin
       check(pi_dir == expect_dir, $sformatf("step direction %0b, expected %0b", pi_dir, expect_dir
             ));
@@ -511,30 +531,35 @@ module hek_timing_tb;
     m = slot_index + 3;
     watch_from = cyc + 1;
     steps_before = model_steps;
-    $display("hek_timing_tb: cut slot %0d with gaps %0d %0d %0d %0d, front end latency %0d, slots of %0d and %0d cycles around",
-             m, gaps[0], gaps[1], gaps[2], gaps[3], latency, before_len, next_len);
+    $display(
+        "hek_timing_tb: cut slot %0d with gaps %0d %0d %0d %0d, front end latency %0d, slots of %0d and %0d cycles around",
+        m, gaps[0], gaps[1], gaps[2], gaps[3], latency, before_len, next_len);
     plan.phase = PhConverge;
-    plan.len = 10;
-    plan.gap = 5;
+    plan.len   = 10;
+    plan.gap   = 5;
     slot_plan.push_back(plan);
     plan.len = before_len;
     slot_plan.push_back(plan);
     plan.len = gaps[0] + gaps[1];
     plan.gap = gaps[1];
     slot_plan.push_back(plan);
-    plan.len = gaps[2] + gaps[3];
-    plan.gap = gaps[3];
+    plan.len   = gaps[2] + gaps[3];
+    plan.gap   = gaps[3];
     plan.phase = PhBackoff;
     slot_plan.push_back(plan);
-    plan.len = next_len;
-    plan.gap = 5;
+    plan.len   = next_len;
+    plan.gap   = 5;
     plan.phase = PhQuiet;
     slot_plan.push_back(plan);
     run_slots(3);
     while (!(slot_pos == slot_len - 1)) drive_cycle();
     check(model_steps - steps_before == 3, $sformatf(
-          "cut slot %0d: %0d loop steps due from pairs %0d to %0d", m, model_steps - steps_before,
-          m - 2, m));
+          "cut slot %0d: %0d loop steps due from pairs %0d to %0d",
+          m,
+          model_steps - steps_before,
+          m - 2,
+          m
+          ));
     phase_next = PhQuiet;
     run_slots(5);
     check(pending_strobe.size() == 0, $sformatf("cut slot %0d: loop steps still wait", m));
@@ -566,7 +591,7 @@ module hek_timing_tb;
     pending_dir.delete();
     judge_due = 0;
     below_run = 0;
-    tracking = 0;
+    tracking  = 0;
     foreach (pair_eq[n]) pair_eq[n] = 0;
     phase_next = PhIdle;
     ctl.phase = PhIdle;
@@ -577,6 +602,7 @@ module hek_timing_tb;
     integ = 0;
     pacc = 0;
     measure_sum = 0;
+    attempt_terms = 0;
     last_insert = 0;
   endtask
 
@@ -627,11 +653,14 @@ module hek_timing_tb;
     manual_permille = 300;
     run(1000);
 
-    // slave mode with the reset gains, late then early, tracking after 1,024 symbols
+    // slave mode with the reset gains, late then early, tracking after 1,024 symbols, and
+    // the measurement beside the running loop
     manual_permille = 5;
-    below_permille = 1000;
+    below_permille  = 1000;
     converge(1'b1);
+    measure_on = 1;
     run(8000);
+    measure_on = 0;
     phase_next = PhData;
     beta = -3000;
     run(8000);
@@ -680,15 +709,27 @@ module hek_timing_tb;
     begin
       longint m;
       m = first_slot + TimingStartSymbols;
-      check(integ_after[m-1] == 0 && pacc_after[m-1] == 0 && integ_after[m] == 0
+      check(
+          integ_after[m-1] == 0 && pacc_after[m-1] == 0 && integ_after[m] == 0
             && pacc_after[m] == 0 && integ_after[m+1] == -1000 && pacc_after[m+1] == -2000
             && integ_after[m+2] == -5000 && pacc_after[m+2] == -11000
             && integ_after[m+3] == -2000 && pacc_after[m+3] == -10000
-            && integ_after[m+4] == -4192 && pacc_after[m+4] == 0, $sformatf(
-            "directed start of the loop: %0d %0d, %0d %0d, %0d %0d, %0d %0d, %0d %0d, %0d %0d",
-            integ_after[m-1], pacc_after[m-1], integ_after[m], pacc_after[m], integ_after[m+1],
-            pacc_after[m+1], integ_after[m+2], pacc_after[m+2], integ_after[m+3],
-            pacc_after[m+3], integ_after[m+4], pacc_after[m+4]));
+            && integ_after[m+4] == -4192 && pacc_after[m+4] == 0,
+          $sformatf(
+          "directed start of the loop: %0d %0d, %0d %0d, %0d %0d, %0d %0d, %0d %0d, %0d %0d",
+          integ_after[m-1],
+          pacc_after[m-1],
+          integ_after[m],
+          pacc_after[m],
+          integ_after[m+1],
+          pacc_after[m+1],
+          integ_after[m+2],
+          pacc_after[m+2],
+          integ_after[m+3],
+          pacc_after[m+3],
+          integ_after[m+4],
+          pacc_after[m+4]
+          ));
     end
     directed.delete();
 
@@ -700,11 +741,14 @@ module hek_timing_tb;
     manual_permille = 0;
     below_permille = 0;
     converge(1'b1);
-    for (int i = 0; i < 2 * TimingAcquireSymbols; i++) judged.push_back(i != TimingAcquireSymbols - 1);
+    for (int i = 0; i < 2 * TimingAcquireSymbols; i++)
+    judged.push_back(i != TimingAcquireSymbols - 1);
     run_slots(2 * TimingAcquireSymbols + 50);
     check(track_from == first_slot + 2 * TimingAcquireSymbols, $sformatf(
-          "tracking from symbol m_c + %0d, expected m_c + %0d", track_from - first_slot,
-          2 * TimingAcquireSymbols));
+          "tracking from symbol m_c + %0d, expected m_c + %0d",
+          track_from - first_slot,
+          2 * TimingAcquireSymbols
+          ));
     below_permille = 1000;
     run_slots(200);
 
@@ -742,8 +786,8 @@ module hek_timing_tb;
     converge(1'b1);
     steps_before = issued;
     run_slots(30_000);
-    check(issued == steps_before, $sformatf(
-          "%0d steps with every decision 0", issued - steps_before));
+    check(issued == steps_before, $sformatf("%0d steps with every decision 0", issued - steps_before
+          ));
     quiet_line = 0;
 
     // a pair cut by an extra strobe: KP and KI of 0, so that a step falls due from
@@ -775,7 +819,7 @@ module hek_timing_tb;
     tame = 0;
 
     // reset alone in traffic, then a firmware request in the first cycle after it
-    cfg_next  = CfgReset;
+    cfg_next = CfgReset;
     role_next = 1'b1;
     manual_permille = 5;
     converge(1'b1);
@@ -799,14 +843,26 @@ module hek_timing_tb;
     check(manual_steps > 100 && state_checks > 3000, "manual requests and loop words seen");
     check(exact_steps >= 1, "steps from a pacc exactly on the threshold");
     check(tracked_symbols > 1000, "symbols at the tracking gain");
-    check(measure_terms > 50, "main tap measurement terms");
-    check(integ_high > 0 && integ_low > 0 && pacc_saturated > 0 && frozen_symbols > 0
-          && early_symbols > 0 && nonzero_u > 1000, $sformatf(
-          "integrator (%0d up, %0d down), accumulator (%0d), freeze (%0d), start (%0d, %0d) reached",
-          integ_high, integ_low, pacc_saturated, frozen_symbols, early_symbols, nonzero_u));
+    check(measure_terms > 50 && slave_terms > 50, "main tap measurement terms in both roles");
+    check(
+        integ_high > 0 && integ_low > 0 && pacc_saturated > 0 && frozen_symbols > 0
+          && early_symbols > 0 && nonzero_u > 1000,
+        $sformatf(
+        "integrator (%0d up, %0d down), accumulator (%0d), freeze (%0d), start (%0d, %0d) reached",
+        integ_high,
+        integ_low,
+        pacc_saturated,
+        frozen_symbols,
+        early_symbols,
+        nonzero_u
+        ));
     check(cut_runs == 39 && watched_steps + watched_lost == 3 * cut_runs && watched_steps > 0,
-          $sformatf("%0d issued and %0d lost of %0d steps around cut slots", watched_steps,
-                    watched_lost, 3 * cut_runs));
+          $sformatf(
+          "%0d issued and %0d lost of %0d steps around cut slots",
+          watched_steps,
+          watched_lost,
+          3 * cut_runs
+          ));
     $display(
         "hek_timing_tb: %0d steps issued, %0d manual requests, %0d loop steps issued, %0d lost",
         issued, manual_steps, loop_issued, loop_lost);

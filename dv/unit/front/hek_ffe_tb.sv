@@ -13,6 +13,7 @@ module hek_ffe_tb;
   localparam int MeasureFirst = 7936;
   localparam int MeasurePairs = 256;
   localparam int MeasureEnd = MeasureFirst + MeasurePairs;
+  localparam int SlaveReload = 4096;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -20,6 +21,7 @@ module hek_ffe_tb;
   hek_cfg_t cfg;
   hek_rsample_t eq;
   hek_slicer_t slicer;
+  hek_eq_status_t eq_status;
   hek_coef_req_t coef_req;
   hek_ffe_out_t ffe_out;
   hek_measure_t measure;
@@ -28,20 +30,21 @@ module hek_ffe_tb;
   hek_coef_rsp_t coef_rsp;
 
   hek_ffe u_dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_ni),
-      .ctl_i     (ctl),
-      .cfg_i     (cfg),
-      .eq_i      (eq),
-      .slicer_i  (slicer),
-      .coef_req_i(coef_req),
-      .ffe_o     (ffe_out),
-      .measure_o (measure),
-      .age_o     (age),
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .ctl_i         (ctl),
+      .cfg_i         (cfg),
+      .eq_i          (eq),
+      .slicer_i      (slicer),
+      .eq_status_i   (eq_status),
+      .coef_req_i    (coef_req),
+      .ffe_o         (ffe_out),
+      .measure_o     (measure),
+      .age_o         (age),
       .measure_sign_i(measure_sign),
-      .mul_req_i('0),
-      .mul_sum_o(),
-      .coef_rsp_o(coef_rsp)
+      .mul_req_i     ('0),
+      .mul_sum_o     (),
+      .coef_rsp_o    (coef_rsp)
   );
 
   always #5 clk = ~clk;
@@ -78,6 +81,19 @@ module hek_ffe_tb;
   int deferred_pairs = 0;
   bit phase0_weak = 1'b0;
   bit phase1_strong = 1'b0;
+  // the slave's check: the DFE's loss flag after each symbol, and where the gears restart
+  bit loss_hist[MaxSymbols];
+  typedef enum int {
+    LossRandom,
+    LossHigh,
+    LossLow
+  } loss_mode_e;
+  loss_mode_e loss_mode = LossRandom;
+  int reload_base = 0;
+  bit slave_due = 1'b0;
+  int slave_moved;
+  int slave_moves = 0;
+  int slave_kept = 0;
 
   always @(posedge clk) cycle++;
 
@@ -108,16 +124,18 @@ module hek_ffe_tb;
   endfunction
 
   function automatic int gear_of(hek_gears_t g, longint age);
-    case (gear_index(g, age))
+    case (gear_index(
+        g, age
+    ))
       0: return int'(g.g0.shift);
       1: return int'(g.g1.shift);
       default: return int'(g.g2.shift);
     endcase
   endfunction
 
-  // the master's gears count from m_c + 7168, the slave's from m_c
+  // the master's gears count from m_c + 7168, the slave's from m_c or from its reload
   function automatic longint gear_age(int k);
-    return slave_run ? longint'(k) : longint'(k) - MasterGearStart;
+    return slave_run ? longint'(k) - reload_base : longint'(k) - MasterGearStart;
   endfunction
 
   function automatic longint absval(longint value);
@@ -138,14 +156,16 @@ module hek_ffe_tb;
 
   // the errors of the hold make no update
   function automatic bit held(int k);
-    return k < (slave_run ? SlaveHold : MasterHold);
+    return k < (slave_run ? reload_base + SlaveHold : MasterHold);
   endfunction
 
-  // master mode: the main tap moves to the stronger phase over pairs 7936 to 8191
+  // The main tap moves to the stronger phase over the 256 pairs before the check, pairs
+  // 7936 to 8191 in master mode and 3840 to 4095 in slave mode.
   function automatic int reloaded_main_tap();
     longint strength[2] = '{0, 0};
     int main_phase = 1 - run_main_tap % 2;
-    for (int n = MeasureFirst; n < MeasureEnd; n++) begin
+    int last = slave_run ? SlaveReload : MeasureEnd;
+    for (int n = last - MeasurePairs; n < last; n++) begin
       strength[0] += absval(r_hist[n][0]);
       strength[1] += absval(r_hist[n][1]);
     end
@@ -223,6 +243,24 @@ module hek_ffe_tb;
           else main_tap_kept++;
           start_values(moved);
         end
+        // A slave moves only from a closed eye and a CONVERGE pair, decided at the end of
+        // pass m_c + 4095, and then holds its taps and restarts its gears as after m_c.
+        if (m == SlaveReload - 1 && slave_run) begin
+          slave_moved = reloaded_main_tap();
+          slave_due = slave_moved != run_main_tap && loss_hist[SlaveReload-4]
+              && !data_hist[SlaveReload-1];
+          if (slave_due) slave_moves++;
+          else slave_kept++;
+        end
+        if (m == SlaveReload && slave_due) begin
+          run_main_tap = slave_moved;
+          start_values(slave_moved);
+        end
+        if (ffe_out.reloaded != (slave_due && m >= SlaveReload - 1)
+            || ffe_out.restart != (slave_due && m == SlaveReload - 1)) begin
+          $error("z[%0d]: reload flags %0b %0b", m, ffe_out.reloaded, ffe_out.restart);
+          errors++;
+        end
         want = expected_z(m);
         // the DFE takes m + 1 - m_c from here as its symbol count
         if (age != GearAgeWidth'(m + 1)) begin
@@ -239,13 +277,17 @@ module hek_ffe_tb;
         next = taps;
         updated_taps(m - 2, next);
         if (m >= 2 && slave_run && held(m - 2) && err_hist[m-2] != 0) held_updates++;
-        if (m >= 2 && slave_run && !held(m - 2) && !freeze_hist[m] && err_hist[m-2] != 0
-            && run_main_tap > 0 && sample_at(m - 2, 0) != 0) begin
+        if (m >= 2 && slave_run && !held(
+                m - 2
+            ) && !freeze_hist[m] && err_hist[m-2] != 0 && run_main_tap > 0 && sample_at(
+                m - 2, 0
+            ) != 0) begin
           precursor_holds++;
         end
         if (m >= 2 && !slave_run && !held(m - 2) && !freeze_hist[m] && err_hist[m-2] != 0) begin
-          master_gear_updates[gear_index(gears_hist[m], gear_age(m - 2))]++;
+          master_gear_updates[gear_index(gears_hist[m], gear_age(m-2))]++;
         end
+        if (m == SlaveReload - 1 && slave_due) reload_base = SlaveReload;
         for (int i = 0; i < NumFfeTaps; i++) begin
           if (next[i] != taps[i]) updates++;
           if (next[i] != taps[i] && slave_run) updates_after_hold++;
@@ -254,6 +296,13 @@ module hek_ffe_tb;
           taps[i] = next[i];
         end
         err_hist[m] = next_error();
+        // the loss flag after symbol m, which the check reads at the end of pass m + 1
+        case (loss_mode)
+          LossHigh: loss_hist[m] = 1'b1;
+          LossLow:  loss_hist[m] = 1'b0;
+          default:  loss_hist[m] = $urandom_range(1) == 1;
+        endcase
+        eq_status.loss = loss_hist[m];
         symbols_seen++;
         fork
           send_error(m);
@@ -262,10 +311,13 @@ module hek_ffe_tb;
     end
   end
 
-  // The timing loop's integrator sums the measurement terms in master mode. We stand in
-  // for it and check each term against its sample.
+  // The timing loop sums the measurement terms. We stand in for it and check that every
+  // pair of the window sends +abs(r) of its phase-1 sample and then -abs(r) of its phase-0
+  // sample during its own pass, and nothing else.
   longint measure_sum = 0;
   int measure_terms = 0;
+  int window_terms = 0;
+  bit window_checked = 1'b1;
 
   assign measure_sign = measure_sum > 0 ? 2'sd1 : measure_sum < 0 ? -2'sd1 : 2'sd0;
 
@@ -276,24 +328,34 @@ module hek_ffe_tb;
   end
 
   always @(negedge clk) begin
-    if (rst_ni && monitor_on) begin
-      bit want_measure;
-      want_measure = eq.valid && !slave_run && symbols_driven >= MeasureFirst
-          && symbols_driven < MeasureEnd
-          && !ctl.converge_start;
-      if (measure.valid != want_measure) begin
-        $error("measure flag %0b, want %0b)", measure.valid, want_measure);
+    if (rst_ni && monitor_on && measure.valid) begin
+      int m;
+      int first;
+      bit phase;
+      longint magnitude;
+      m = symbols_driven - 1;
+      first = slave_run ? SlaveReload - MeasurePairs : MeasureFirst;
+      phase = window_terms % 2 == 0;
+      magnitude = absval(r_hist[m][phase]);
+      if (m != first + window_terms / 2 || window_terms >= 2 * MeasurePairs) begin
+        $error("measure term %0d of the window in the pass of pair %0d", window_terms, m);
         errors++;
-      end else if (want_measure) begin
-        longint magnitude;
-        magnitude = absval(longint'(eq.value));
-        if (longint'(measure.value) + longint'(measure.carry)
-            != (eq.phase ? magnitude : -magnitude)) begin
-          $error("measure term %0d for sample %0d of phase %0b", measure.value, eq.value,
-                 eq.phase);
-          errors++;
-        end
-        measure_terms++;
+      end else if (longint'(measure.value) + longint'(measure.carry)
+                   != (phase ? magnitude : -magnitude)) begin
+        $error("measure term %0d for pair %0d, phase %0b, sample %0d", measure.value, m, phase,
+               r_hist[m][phase]);
+        errors++;
+      end
+      window_terms++;
+      measure_terms++;
+    end
+    // the window is complete once the pair after it has come in
+    if (rst_ni && monitor_on && !window_checked
+        && symbols_driven == (slave_run ? SlaveReload : MeasureEnd) + 1) begin
+      window_checked = 1'b1;
+      if (window_terms != 2 * MeasurePairs) begin
+        $error("%0d measure terms in the window", window_terms);
+        errors++;
       end
     end
   end
@@ -347,11 +409,11 @@ module hek_ffe_tb;
   task automatic drive_cut_pair(bit data);
     int m = symbols_driven;
     int spacing = 4 + int'($urandom_range(2));
-    r_hist[m][0] = rand_range(-2048, 2047);
-    r_hist[m][1] = rand_range(-2048, 2047);
-    data_hist[m] = data;
+    r_hist[m][0]   = rand_range(-2048, 2047);
+    r_hist[m][1]   = rand_range(-2048, 2047);
+    data_hist[m]   = data;
     freeze_hist[m] = cfg.ffe_freeze;
-    gears_hist[m] = cfg.ffe_gears;
+    gears_hist[m]  = cfg.ffe_gears;
     repeat (spacing - 2) @(posedge clk);
     #1;
     eq.valid = 1'b1;
@@ -432,6 +494,8 @@ module hek_ffe_tb;
     ctl.phase = PhConverge;
     ctl.converge_start = 1'b1;
     run_main_tap = main_tap;
+    reload_base = 0;
+    slave_due = 1'b0;
     start_values(main_tap);
     if (slave && main_tap >= 2) precursor_starts++;
     @(posedge clk);
@@ -442,12 +506,15 @@ module hek_ffe_tb;
     // symbols of this run are numbered from zero
     symbols_driven = 0;
     symbols_seen   = 0;
+    window_terms   = 0;
+    window_checked = 1'b0;
   endtask
 
   task automatic reset_all();
     rst_ni = 1'b0;
     eq = '0;
     slicer = '0;
+    eq_status = '0;
     coef_req = '0;
     ctl = '0;
     ctl.phase = PhIdle;
@@ -548,6 +615,31 @@ module hek_ffe_tb;
     stop_and_read();
     for (int i = 0; i < 3; i++) read_tap(0, StoppedBound);
 
+    // runs 6 to 8: slave mode past the check at m_c + 4096, with the main tap on phase 0
+    // and phase 1 the stronger. Run 6 moves, run 7 keeps M on an mse at or below
+    // LOSS_THR, run 8 because pair m_c + 4095 is a DATA pair. Run 6 uses the last tap,
+    // which moves down, when the draw gives 15.
+    cfg = CfgReset;
+    phase0_weak = 1'b1;
+    loss_mode = LossHigh;
+    converge(3 + 2 * int'($urandom_range(6)), 1'b1);
+    drive_symbols(SlaveReload + 1200, 1'b0, -1);
+    repeat (30) @(posedge clk);
+    stop_and_read();
+    loss_mode = LossLow;
+    converge(NumFfeTaps - 1, 1'b1);
+    drive_symbols(SlaveReload + 300, 1'b0, -1);
+    repeat (30) @(posedge clk);
+    stop_and_read();
+    loss_mode = LossHigh;
+    converge(3 + 2 * int'($urandom_range(6)), 1'b1);
+    drive_symbols(SlaveReload - 10, 1'b0, -1);
+    drive_symbols(300, 1'b1, -1);
+    repeat (30) @(posedge clk);
+    stop_and_read();
+    phase0_weak = 1'b0;
+    loss_mode   = LossRandom;
+
     repeat (20) @(posedge clk);
     if (symbols_seen != symbols_driven) begin
       $error("%0d symbols driven, %0d outputs", symbols_driven, symbols_seen);
@@ -557,7 +649,8 @@ module hek_ffe_tb;
         || updates == 0 || held_updates < 500 || updates_after_hold == 0 || main_tap_moves == 0
         || main_tap_kept == 0 || deferred_pairs < 2 || precursor_starts == 0 || precursor_holds < 100
         || measure_terms < 2 * 2 * MeasurePairs || master_gear_updates[0] == 0
-        || master_gear_updates[1] == 0 || master_gear_updates[2] == 0) begin
+        || master_gear_updates[1] == 0 || master_gear_updates[2] == 0 || slave_moves != 1
+        || slave_kept != 2) begin
       $error(
           "too little covered: %0d and %0d taps saturated, %0d z saturated, %0d reads, %0d updates",
           saturated_high, saturated_low, saturated_z, checked_reads, updates);
@@ -573,6 +666,8 @@ module hek_ffe_tb;
     $display("hek_ffe_tb: master mode, main tap moved %0d and kept %0d times; %0d deferred pairs",
              main_tap_moves, main_tap_kept, deferred_pairs);
     $display("hek_ffe_tb: slave mode, %0d updates kept off the precursor taps", precursor_holds);
+    $display("hek_ffe_tb: slave mode, main tap moved %0d and kept %0d times at m_c + 4096",
+             slave_moves, slave_kept);
     if (errors == 0) $display("hek_ffe_tb: PASS");
     else $fatal(1, "hek_ffe_tb: FAIL with %0d errors", errors);
     $finish;
