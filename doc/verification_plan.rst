@@ -193,13 +193,15 @@ its own reference code written from the specification and a cycle watchdog.
    * - ``front``
      - ``hek_rxfront_tb``, ``hek_ffe_tb``
      - residual, DC loop, AGC, energy blocks, every FFE output, LMS and readback,
-       and in two runs of ``hek_rxfront_tb`` the residuals in arrival order under
+       every term of the main tap measurement, the master's reload and the slave's
+       (moved, kept on the mse, kept on a DATA pair), and in two runs of ``hek_rxfront_tb`` the residuals in arrival order under
        extra strobes (one or two in a gap, at every slot cycle from 0 to 9) and
        the cut slots they make
    * - ``dfe``
      - ``hek_dfe_tb``, ``hek_timing_tb``
-     - slicer, DFE taps and LMS, MSE and activity, decisions, manual steps and the
-       timing loop
+     - slicer, DFE taps and LMS, the zero taps and restarted hold after a slave's
+       reload, MSE and activity, decisions, manual steps, the timing loop and the
+       measurement sum beside it
    * - ``regs``
      - ``tb_hek_regs``
      - every register and field, collisions, PSLVERR cases, the straddling access
