@@ -5,33 +5,7 @@ This list holds every test that fails, every target that is missed and every
 feature that is not built yet, one line and a reason each. Work may land with
 them. A release has all its features and no known data corruption or hang.
 
-Every feature of the requirements is built, and four lines of the suite fail.
-
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - reason
-   * - ``slave_phase_1`` (short, +100 and -100 ppm) and ``slave_phase_2``
-       (short, -100 ppm), seed 60
-     - A slave whose phase-0 sample at m_c falls 0.125 or 0.25 symbol after the
-       far end's launch, with the pulse peak 5.5 or 4.2 cycles after that sample,
-       enters DATA 41,415, 44,107 and 45,231 symbols after m_c. That meets the
-       60,000 symbols after the probe end, but not the margin of 24,576 symbols
-       (half the CONVERGE timeout) that the test sets. The other 45 points on
-       short, c300_stub and c1000 enter DATA within 4,621 to 10,716 symbols of
-       m_c. The cause in the RTL was not looked for here.
-   * - ``order_drawn_slave_first`` (short, seed 108)
-     - The drawn line (delay 1.9 symbols, slave at +64.6 ppm) puts the slave's
-       sample 0.24 symbol after the master's launch at its m_c. The master enters
-       DATA, and the slave is still in CONVERGE about 34,700 symbols after its
-       m_c when the master leaves DATA with link loss, so no link follows. The
-       seed was chosen for this line because it fails. It was the only failure
-       in 32 drawn runs of the four orders on short and c300_stub.
+Every feature of the requirements is built, and every test of the suite passes.
 
 Missed targets
 --------------
@@ -239,15 +213,26 @@ Weaknesses
   issued a slot early or late passes unless it changes the order of manual and loop
   steps. Only ``loop_cut`` and ``loop_cut_late`` compare the slot of every step
   with the model's.
-- The slave's acquisition with the Mueller-Mueller loop, and the choice of its
-  settings (loop start at 256 symbols, acquisition gain until 1,024 symbols below
-  ``GATE_THR``, fixed tap of -3/32), rest on 128 runs of the double-precision twin
-  (see the specification, Timing recovery). One of them, the tail cable on seed 1
-  at far-end phase 0.75 and -100 ppm, entered DATA 49,554 symbols after m_c, 402
-  past the CONVERGE timeout, so such a slave needs a retry. Against the RTL the
-  suite runs the slave on one channel seed per cable and offset. Half the twin
-  runs entered DATA within 5,300 symbols of m_c, against about 7,300 with the
-  Gardner detector of the previous build.
+- The slave's acquisition rests on the double-precision twin and on one channel
+  seed per cable in the RTL. ``make twin-acquire`` runs 224 slaves (short, c300_stub
+  and c1000 on four seeds, c_tail on two, eight far-end phases at m_c, +100 and
+  -100 ppm), and the suite runs 48 slaves on seed 60 (``slave_phase_0`` to
+  ``slave_phase_7`` on short, c300_stub and c1000) and nine drawn start orders of
+  two blocks. On these cable tables only short and c_tail start half a symbol off
+  at eighths of a symbol, and c300_stub never did. The line models of two
+  first-order sections that first showed the fault were not built.
+- The reload is decided once per attempt, on one mse value and one comparison of
+  the two phases, and a wrong reload has no second chance. In the twin grid 3 of
+  its 18 reloads came where no hang was, and one of them took the slave from 5,811
+  to 9,357 symbols to DATA. On c1000 with channel seed 7, outside that grid, two
+  runs at +100 ppm reloaded and entered DATA 17,397 and 21,451 symbols after m_c,
+  with up to 23.4 steps of movement after m_c + 7,000 (``make twin-acquire
+  TWIN_ACQUIRE_CABLES="c1000:5 c1000:6 c1000:7"``), and that seed is slow without
+  the reload too.
+- The master's reload at m_c + 8,192 has the gap that the slave's rule closes by
+  its phase condition: for an attempt that ends exactly at slot m_c + 8,192 the
+  specification does not say whether the taps are reloaded, so readback after it
+  is not specified.
 - The settings table's gains row holds for the default gains only. With the
   Mueller-Mueller loop but without its acquisition gain, ``KI_SHIFT`` 11 with
   ``KP_SHIFT`` 3 or 4 let the phase run away on some twin runs, and other gains
@@ -293,9 +278,10 @@ Weaknesses
   line lies in the assertion model inside ``ifndef SYNTHESIS``. The tail's unit
   testbench passes with it when assertions are off. ``mutate.py`` offers such lines
   like any other, so a later draw can again land on checking code.
-- ``draw.sh add`` brings each kind back to 15 rows, but the table now holds 17 of
-  each with the rows of ``hek_ectail``. Rows that leave are therefore replaced only
-  once three of one kind have left.
+- ``draw.sh add`` brings each kind back to 15 rows, but the table holds 16 of each
+  after M35 and M36 left it (their lines went with the main tap measurement's move
+  out of the integrator). Rows that leave are therefore replaced only once two of
+  one kind have left.
 - ``hek_ectail`` reads the FFE's product sum later than the cycle after its request
   and relies on the FFE holding the sum until the next request. The comment on
   ``hek_mul_req_t`` says only that the sum comes a cycle after the request. With
