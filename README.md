@@ -46,6 +46,9 @@ clock and is written in SystemVerilog for IHP SG13G2.
 - Slave-mode timing recovery with a Mueller-Mueller detector on the slicer input and
   the decisions and a second-order loop, 64 phase steps per symbol. The slave's FFE
   keeps its taps ahead of the main tap fixed, so the loop has a phase to lock to.
+  A slave that starts about half a symbol from the far-end pulse peak, where the
+  detector has no pull, moves its FFE main tap to the other T/2 phase once, at
+  m_c + 4,096, without moving its sampling or transmit phase.
 - Strobe spacing checks on every gap and pair, strobe-loss detection.
 - APB3 registers with one wait state, coefficient readback and one interrupt.
 
