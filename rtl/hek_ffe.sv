@@ -8,24 +8,24 @@
 module hek_ffe
   import hek_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  hek_ctl_t                          ctl_i,
-    input  hek_cfg_t                          cfg_i,
-    input  hek_rsample_t                      eq_i,
-    input  hek_slicer_t                       slicer_i,
-    // the main tap check reads the loss flag
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  hek_ctl_t                         ctl_i,
+    input  hek_cfg_t                         cfg_i,
+    input  hek_rsample_t                     eq_i,
+    input  hek_slicer_t                      slicer_i,
+    // the slave's check reads only the bits from 2^14 up
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hek_eq_status_t                    eq_status_i,
+    input  logic          [    MseWidth-1:0] mse_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  hek_coef_req_t                     coef_req_i,
-    output hek_ffe_out_t                      ffe_o,
-    output hek_measure_t                      measure_o,
-    output logic           [GearAgeWidth-1:0] age_o,
-    input  hek_sym_t                          measure_sign_i,
-    input  hek_mul_req_t                      mul_req_i,
-    output logic signed    [ MulSumWidth-1:0] mul_sum_o,
-    output hek_coef_rsp_t                     coef_rsp_o
+    input  hek_coef_req_t                    coef_req_i,
+    output hek_ffe_out_t                     ffe_o,
+    output hek_measure_t                     measure_o,
+    output logic          [GearAgeWidth-1:0] age_o,
+    input  hek_sym_t                         measure_sign_i,
+    input  hek_mul_req_t                     mul_req_i,
+    output logic signed   [ MulSumWidth-1:0] mul_sum_o,
+    output hek_coef_rsp_t                    coef_rsp_o
 );
 
   `include "hek_assert.svh"
@@ -347,7 +347,7 @@ module hek_ffe
   // with the integrator's adder. At the end of the last pass the master always restarts its
   // taps, on the other phase when that is the stronger one, and the next pass reads the new
   // start values. A slave restarts only to move to the stronger phase, and only when its mse
-  // after symbol m_c + 4092 was above LOSS_THR and pair m_c + 4095 is a CONVERGE pair.
+  // after symbol m_c + 4092 was at least 2^14 and slot m_c + 4096 is a CONVERGE slot.
   logic measure_window;
   logic measure_cycle;
   logic measure_phase;
@@ -355,6 +355,7 @@ module hek_ffe
   logic signed [EqWidth-1:0] measure_sample;
   logic mse_check;
   logic mse_high_q;
+  logic converge_slot_q;
   logic reload_check;
   logic slave_reload;
 
@@ -370,21 +371,32 @@ module hek_ffe
   // no incrementer sits in the path to the integrator
   assign measure_negate = measure_phase == measure_sample[EqWidth-1];
 
-  // The mse of symbol m - 1 is in at the end of pass m, and no activity window ends at
-  // symbol m_c + 4092, so the loss flag is the mse against LOSS_THR alone.
+  // the mse after symbol m - 1 is in at the end of pass m
   assign mse_check = pass_end && measure_window
       && age_q[MeasureWindowBit-1:0] == MeasureWindowBit'(MasterMeasurePairs - 3);
   assign reload_check = pass_end && measure_window && age_q[MeasureWindowBit-1:0] == '1;
   // an even main tap sits on phase 1
   assign main_tap_move = main_tap_q[0] ? measure_sign_i == 2'sd1 : measure_sign_i == -2'sd1;
-  assign slave_reload = reload_check && ctl_i.role && main_tap_move && mse_high_q && !data_q;
+  assign slave_reload = reload_check && ctl_i.role && main_tap_move && mse_high_q
+      && converge_slot_q;
   assign reload = reload_check && (!ctl_i.role || slave_reload);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mse_high_q <= 1'b0;
     end else if (mse_check) begin
-      mse_high_q <= eq_status_i.loss;
+      mse_high_q <= mse_i[MseWidth-1:SlaveReloadMseBit] != '0;
+    end
+  end
+
+  // The pass of pair m_c + 4095 ends ten or more cycles after the slot m_c + 4096 starts,
+  // which can be in the next slot already, so the phase is taken at the insert, a few
+  // cycles into slot m_c + 4096.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      converge_slot_q <= 1'b0;
+    end else if (insert) begin
+      converge_slot_q <= ctl_i.phase == PhConverge;
     end
   end
 
@@ -577,16 +589,23 @@ module hek_ffe
   logic signed [AccWidth:0] acc_check;
 
 `ifndef SYNTHESIS
-  // pairs since the first CONVERGE slot, counted apart from age_q
+  // pairs since the first CONVERGE slot, counted apart from age_q, and the phase at the
+  // insert of pair m_c + 4095
   int unsigned pairs_seen_q;
+  hek_phase_e  check_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pairs_seen_q <= 0;
+      pairs_seen_q  <= 0;
+      check_phase_q <= PhIdle;
     end else if (ctl_i.converge_start) begin
-      pairs_seen_q <= 0;
+      pairs_seen_q  <= 0;
+      check_phase_q <= PhIdle;
     end else if (insert) begin
       pairs_seen_q <= pairs_seen_q + 1;
+      if (pairs_seen_q == SlaveReloadSymbols - 1) begin
+        check_phase_q <= ctl_i.phase;
+      end
     end
   end
 `endif
@@ -626,11 +645,19 @@ module hek_ffe
   `HEK_ASSERT(a_reload_slave_only, reloaded_q |-> ctl_i.role)
   `HEK_ASSERT(a_reload_once, slave_reload |-> !reloaded_q)
   `HEK_ASSERT(a_reload_at_check, slave_reload |-> pass_end && pairs_seen_q == SlaveReloadSymbols)
+  `HEK_ASSERT(a_reload_in_converge, slave_reload |-> check_phase_q == PhConverge)
+  `HEK_ASSERT(a_reload_phase,
+              reload_check && ctl_i.role |-> converge_slot_q == (check_phase_q == PhConverge))
+  // the DFE's good-symbol rule takes the reload's hold for every symbol it flags
+  `HEK_ASSERT(a_reloaded_after_check, reloaded_q |-> age_q >= GearAgeWidth'(SlaveReloadSymbols))
   `HEK_COVER(c_idle_turn, idle_turn && head_q == '0)
   `HEK_COVER(c_deferred_pair, insert && deferred_q)
   `HEK_COVER(c_main_tap_moved, reload && main_tap_move)
   `HEK_COVER(c_slave_reload, slave_reload)
   `HEK_COVER(c_slave_kept_on_mse, reload_check && ctl_i.role && main_tap_move && !mse_high_q)
+  `HEK_COVER(c_slave_kept_on_phase,
+             reload_check && ctl_i.role && main_tap_move && mse_high_q && !converge_slot_q)
+  `HEK_COVER(c_slave_reload_after_converge, slave_reload && ctl_i.phase != PhConverge)
   `HEK_COVER(c_capture_in_pass, capture && pass_q)
   `HEK_COVER(c_tap_saturated, updating && tail_word[0] == WordMax)
 

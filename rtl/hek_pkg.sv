@@ -61,6 +61,8 @@ package hek_pkg;
   // a slave far from the pulse peak moves its main tap at this symbol after m_c
   localparam int unsigned SlaveReloadSymbols = 4096;
   localparam int unsigned SlaveMeasureFirst = SlaveReloadSymbols - MasterMeasurePairs;
+  // and only from an mse of at least 2^SlaveReloadMseBit after symbol m_c + 4092
+  localparam int unsigned SlaveReloadMseBit = 14;
   // the slave's timing loop runs from this symbol after m_c
   localparam int unsigned TimingStartSymbols = 256;
   // it tracks after this many symbols in a row with the mse below GATE_THR

@@ -172,7 +172,7 @@ hek_cfg_t cfg;
       .cfg_i         (cfg),
       .eq_i          (eq_in),
       .slicer_i      (slicer),
-      .eq_status_i   (eq_status),
+      .mse_i         (mse),
       .coef_req_i    (coef_req),
       .ffe_o         (ffe_out),
       .measure_o     (measure),

@@ -14,6 +14,8 @@ module hek_ffe_tb;
   localparam int MeasurePairs = 256;
   localparam int MeasureEnd = MeasureFirst + MeasurePairs;
   localparam int SlaveReload = 4096;
+  localparam longint ReloadMse = 16384;
+  localparam longint MseMax = (longint'(1) <<< MseWidth) - 1;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -21,7 +23,7 @@ module hek_ffe_tb;
   hek_cfg_t cfg;
   hek_rsample_t eq;
   hek_slicer_t slicer;
-  hek_eq_status_t eq_status;
+  logic [MseWidth-1:0] mse;
   hek_coef_req_t coef_req;
   hek_ffe_out_t ffe_out;
   hek_measure_t measure;
@@ -36,7 +38,7 @@ module hek_ffe_tb;
       .cfg_i         (cfg),
       .eq_i          (eq),
       .slicer_i      (slicer),
-      .eq_status_i   (eq_status),
+      .mse_i         (mse),
       .coef_req_i    (coef_req),
       .ffe_o         (ffe_out),
       .measure_o     (measure),
@@ -81,19 +83,18 @@ module hek_ffe_tb;
   int deferred_pairs = 0;
   bit phase0_weak = 1'b0;
   bit phase1_strong = 1'b0;
-  // the slave's check: the DFE's loss flag after each symbol, and where the gears restart
-  bit loss_hist[MaxSymbols];
-  typedef enum int {
-    LossRandom,
-    LossHigh,
-    LossLow
-  } loss_mode_e;
-  loss_mode_e loss_mode = LossRandom;
+  // The slave's check: the mse after each symbol, the one after m_c + 4092 set by the run
+  // when check_mse is not negative, and the phase of slot m_c + 4096, in force from the
+  // phase-1 sample of pair m_c + 4095 on. The gears restart at reload_base.
+  longint mse_hist[MaxSymbols];
+  longint check_mse = -1;
+  hek_phase_e check_phase = PhConverge;
   int reload_base = 0;
   bit slave_due = 1'b0;
   int slave_moved;
   int slave_moves = 0;
   int slave_kept = 0;
+  int reload_reads = 0;
 
   always @(posedge clk) cycle++;
 
@@ -175,6 +176,14 @@ module hek_ffe_tb;
     return run_main_tap;
   endfunction
 
+  // A slave moves only from a closed eye, an mse of at least 2^14 after m_c + 4092, and
+  // only into a CONVERGE slot m_c + 4096.
+  function automatic bit slave_check(output int moved);
+    moved = reloaded_main_tap();
+    return moved != run_main_tap && mse_hist[SlaveReload-4] >= ReloadMse
+        && check_phase == PhConverge;
+  endfunction
+
   // the words after the update driven by err[k]; in slave mode the taps ahead of the main
   // tap take none
   function automatic void updated_taps(int k, ref longint next[NumFfeTaps]);
@@ -196,9 +205,13 @@ module hek_ffe_tb;
   endfunction
 
   // in slave mode f[M - 2] starts at -3/32
+  function automatic void start_words(int main_tap, ref longint words[NumFfeTaps]);
+    for (int i = 0; i < NumFfeTaps; i++) words[i] = i == main_tap ? (longint'(1) <<< 18) : 0;
+    if (slave_run && main_tap >= 2) words[main_tap-2] = -3 * (longint'(1) <<< 13);
+  endfunction
+
   function automatic void start_values(int main_tap);
-    for (int i = 0; i < NumFfeTaps; i++) taps[i] = i == main_tap ? (longint'(1) <<< 18) : 0;
-    if (slave_run && main_tap >= 2) taps[main_tap-2] = -3 * (longint'(1) <<< 13);
+    start_words(main_tap, taps);
   endfunction
 
   // slicer error for symbol m, some cycles after z[m]
@@ -213,6 +226,25 @@ module hek_ffe_tb;
     #2;
     slicer.valid = 1'b0;
   endtask
+
+  // Half the mse values lie below 2^14 and half above, with the two on either side of it
+  // now and then. They come from a generator of their own, so that they leave the other
+  // draws of the run as they were.
+  int unsigned mse_state = 32'h2545_f491;
+
+  function automatic longint next_mse();
+    longint value;
+    mse_state ^= mse_state << 13;
+    mse_state ^= mse_state >> 17;
+    mse_state ^= mse_state << 5;
+    value = longint'(mse_state >> 4);
+    case (mse_state % 10)
+      0: return ReloadMse - 1;
+      1: return ReloadMse;
+      2, 3, 4, 5: return value % ReloadMse;
+      default: return ReloadMse + value % (MseMax - ReloadMse + 1);
+    endcase
+  endfunction
 
   function automatic longint next_error();
     if (err_mode_const) return 1000;
@@ -243,18 +275,12 @@ module hek_ffe_tb;
           else main_tap_kept++;
           start_values(moved);
         end
-        // A slave moves only from a closed eye and a CONVERGE pair, decided at the end of
-        // pass m_c + 4095, and then holds its taps and restarts its gears as after m_c.
+        // The slave's check is decided at the end of pass m_c + 4095. After a move the
+        // taps restart, hold their updates and count their gears from m_c + 4096.
         if (m == SlaveReload - 1 && slave_run) begin
-          slave_moved = reloaded_main_tap();
-          slave_due = slave_moved != run_main_tap && loss_hist[SlaveReload-4]
-              && !data_hist[SlaveReload-1];
+          slave_due = slave_check(slave_moved);
           if (slave_due) slave_moves++;
           else slave_kept++;
-        end
-        if (m == SlaveReload && slave_due) begin
-          run_main_tap = slave_moved;
-          start_values(slave_moved);
         end
         if (ffe_out.reloaded != (slave_due && m >= SlaveReload - 1)
             || ffe_out.restart != (slave_due && m == SlaveReload - 1)) begin
@@ -287,7 +313,6 @@ module hek_ffe_tb;
         if (m >= 2 && !slave_run && !held(m - 2) && !freeze_hist[m] && err_hist[m-2] != 0) begin
           master_gear_updates[gear_index(gears_hist[m], gear_age(m-2))]++;
         end
-        if (m == SlaveReload - 1 && slave_due) reload_base = SlaveReload;
         for (int i = 0; i < NumFfeTaps; i++) begin
           if (next[i] != taps[i]) updates++;
           if (next[i] != taps[i] && slave_run) updates_after_hold++;
@@ -295,14 +320,16 @@ module hek_ffe_tb;
           if (next[i] != taps[i] && next[i] == -524288) saturated_low++;
           taps[i] = next[i];
         end
+        if (m == SlaveReload - 1 && slave_due) begin
+          reload_base  = SlaveReload;
+          run_main_tap = slave_moved;
+          start_values(slave_moved);
+        end
         err_hist[m] = next_error();
-        // the loss flag after symbol m, which the check reads at the end of pass m + 1
-        case (loss_mode)
-          LossHigh: loss_hist[m] = 1'b1;
-          LossLow:  loss_hist[m] = 1'b0;
-          default:  loss_hist[m] = $urandom_range(1) == 1;
-        endcase
-        eq_status.loss = loss_hist[m];
+        // the mse after symbol m, which the check reads at the end of pass m + 1
+        mse_hist[m] = next_mse();
+        if (m == SlaveReload - 4 && check_mse >= 0) mse_hist[m] = check_mse;
+        mse = MseWidth'(mse_hist[m]);
         symbols_seen++;
         fork
           send_error(m);
@@ -394,6 +421,8 @@ module hek_ffe_tb;
       eq.valid = 1'b1;
       eq.phase = 1'b1;
       eq.value = EqWidth'(r_hist[m][1]);
+      // the phase-1 sample reaches the FFE a few cycles into the next slot
+      if (slave_run && m == SlaveReload - 1) ctl.phase = check_phase;
       @(posedge clk);
       #1;
       symbols_driven++;
@@ -471,6 +500,10 @@ module hek_ffe_tb;
         int moved = reloaded_main_tap();
         for (int i = 0; i < NumFfeTaps; i++) next[i] = i == moved ? (longint'(1) <<< 18) : 0;
       end
+      if (symbols_seen + k == SlaveReload - 1 && slave_run) begin
+        int moved;
+        if (slave_check(moved)) start_words(moved, next);
+      end
     end
     old_value = next[index];
     checked_reads++;
@@ -483,6 +516,14 @@ module hek_ffe_tb;
       errors++;
     end
     @(posedge clk);
+  endtask
+
+  // a read requested some cycles after pair m_c + 4095 has come in, within two slots
+  task automatic read_around_reload(int delay, int index);
+    wait (symbols_driven == SlaveReload);
+    repeat (delay) @(posedge clk);
+    read_tap(index, RunningBound);
+    reload_reads++;
   endtask
 
   task automatic converge(int main_tap, bit slave = 1'b0);
@@ -514,7 +555,7 @@ module hek_ffe_tb;
     rst_ni = 1'b0;
     eq = '0;
     slicer = '0;
-    eq_status = '0;
+    mse = '0;
     coef_req = '0;
     ctl = '0;
     ctl.phase = PhIdle;
@@ -615,30 +656,61 @@ module hek_ffe_tb;
     stop_and_read();
     for (int i = 0; i < 3; i++) read_tap(0, StoppedBound);
 
-    // runs 6 to 8: slave mode past the check at m_c + 4096, with the main tap on phase 0
-    // and phase 1 the stronger. Run 6 moves, run 7 keeps M on an mse at or below
-    // LOSS_THR, run 8 because pair m_c + 4095 is a DATA pair. Run 6 uses the last tap,
-    // which moves down, when the draw gives 15.
+    // runs 6 to 10: slave mode past the check at m_c + 4096, with the main tap on phase 0
+    // and phase 1 the stronger. Run 6 moves on an mse of 2^14, with the last tap, which
+    // moves down, when the draw gives 15. It reads a word of the old taps in the last cycle
+    // of the pass that reloads, then f[M], which the reload clears. Run 7 keeps M on an mse
+    // of 2^14 - 1, run 8 because slot m_c + 4096 is DATA, run 9 because the attempt ends
+    // there. Run 10 moves although its phase ends during the pass that reloads.
     cfg = CfgReset;
     phase0_weak = 1'b1;
-    loss_mode = LossHigh;
+    check_mse = ReloadMse;
     converge(3 + 2 * int'($urandom_range(6)), 1'b1);
-    drive_symbols(SlaveReload + 1200, 1'b0, -1);
+    fork
+      drive_symbols(SlaveReload + 1200, 1'b0, -1);
+      begin
+        read_around_reload(0, NumFfeTaps - 1 - int'($urandom_range(1)));
+        read_tap(run_main_tap, RunningBound);
+        reload_reads++;
+      end
+    join
     repeat (30) @(posedge clk);
     stop_and_read();
-    loss_mode = LossLow;
+    check_mse = ReloadMse - 1;
     converge(NumFfeTaps - 1, 1'b1);
-    drive_symbols(SlaveReload + 300, 1'b0, -1);
+    fork
+      drive_symbols(SlaveReload + 300, 1'b0, -1);
+      read_around_reload(int'($urandom_range(12)), int'($urandom_range(NumFfeTaps - 1)));
+    join
     repeat (30) @(posedge clk);
     stop_and_read();
-    loss_mode = LossHigh;
+    check_mse   = ReloadMse;
+    check_phase = PhData;
     converge(3 + 2 * int'($urandom_range(6)), 1'b1);
-    drive_symbols(SlaveReload - 10, 1'b0, -1);
+    drive_symbols(SlaveReload, 1'b0, -1);
     drive_symbols(300, 1'b1, -1);
     repeat (30) @(posedge clk);
     stop_and_read();
+    check_mse   = MseMax;
+    check_phase = $urandom_range(1) == 1 ? PhIdle : PhBackoff;
+    converge(3 + 2 * int'($urandom_range(6)), 1'b1);
+    drive_symbols(SlaveReload, 1'b0, -1);
+    repeat (30) @(posedge clk);
+    stop_and_read();
+    check_phase = PhConverge;
+    converge(3 + 2 * int'($urandom_range(6)), 1'b1);
+    fork
+      drive_symbols(SlaveReload, 1'b0, -1);
+      begin
+        wait (symbols_driven == SlaveReload);
+        repeat (1 + int'($urandom_range(PassCycles - 3))) @(posedge clk);
+        #1 ctl.phase = PhIdle;
+      end
+    join
+    repeat (30) @(posedge clk);
+    stop_and_read();
     phase0_weak = 1'b0;
-    loss_mode   = LossRandom;
+    check_mse   = -1;
 
     repeat (20) @(posedge clk);
     if (symbols_seen != symbols_driven) begin
@@ -649,8 +721,8 @@ module hek_ffe_tb;
         || updates == 0 || held_updates < 500 || updates_after_hold == 0 || main_tap_moves == 0
         || main_tap_kept == 0 || deferred_pairs < 2 || precursor_starts == 0 || precursor_holds < 100
         || measure_terms < 2 * 2 * MeasurePairs || master_gear_updates[0] == 0
-        || master_gear_updates[1] == 0 || master_gear_updates[2] == 0 || slave_moves != 1
-        || slave_kept != 2) begin
+        || master_gear_updates[1] == 0 || master_gear_updates[2] == 0 || slave_moves != 2
+        || slave_kept != 3 || reload_reads != 3) begin
       $error(
           "too little covered: %0d and %0d taps saturated, %0d z saturated, %0d reads, %0d updates",
           saturated_high, saturated_low, saturated_z, checked_reads, updates);
@@ -666,8 +738,9 @@ module hek_ffe_tb;
     $display("hek_ffe_tb: master mode, main tap moved %0d and kept %0d times; %0d deferred pairs",
              main_tap_moves, main_tap_kept, deferred_pairs);
     $display("hek_ffe_tb: slave mode, %0d updates kept off the precursor taps", precursor_holds);
-    $display("hek_ffe_tb: slave mode, main tap moved %0d and kept %0d times at m_c + 4096",
-             slave_moves, slave_kept);
+    $display(
+        "hek_ffe_tb: slave mode, main tap moved %0d and kept %0d times at m_c + 4096, %0d reads",
+        slave_moves, slave_kept, reload_reads);
     if (errors == 0) $display("hek_ffe_tb: PASS");
     else $fatal(1, "hek_ffe_tb: FAIL with %0d errors", errors);
     $finish;
