@@ -620,14 +620,15 @@ module hek_dfe
 
   // no good symbol inside the equalizer hold
   // As for window_end, the FFE counts m + 1 - m_c here, so the flag and mse_q are both
-  // those of symbol m.
+  // those of symbol m. The hold ends where the gears start plus EqHoldSymbols. The FFE
+  // flags a reload from symbol m_c + 4095 on, which thus ends its hold at m_c + 5120.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_hold_q <= 1'b0;
     end else if (ctl_i.converge_start) begin
       past_hold_q <= 1'b0;
     end else if (slicer_valid_q) begin
-      past_hold_q <= ffe_age_i > eq_hold_symbols(ctl_i.role);
+      past_hold_q <= ffe_age_i > gear_offset + GearAgeWidth'(EqHoldSymbols);
     end
   end
 
@@ -682,6 +683,9 @@ module hek_dfe
       a_symbol_gap,
       ffe_i.valid |-> !(pass_active_q && (pass_update_q || pass_clear_q)) && !pass_pending_q)
   `HEK_ASSERT(a_no_symbol_at_start, ffe_i.valid |-> !ctl_i.converge_start)
+  // the reload's hold end applies only from symbol m_c + 4095 on
+  `HEK_ASSERT(a_reloaded_symbol,
+              slicer_valid_q && ffe_i.reloaded |-> ffe_age_i >= GearAgeWidth'(SlaveReloadSymbols))
   `HEK_ASSERT(a_pass_first, pass_first_q == (pass_count_q == '0))
   `HEK_ASSERT(a_decision_of_q, decision_q == slice(q_q))
   `HEK_ASSERT(a_start_after_pass, start_update |-> !(pass_active_q && pass_update_q && !pass_last))
@@ -706,6 +710,9 @@ module hek_dfe
 
   `HEK_COVER(c_good_but_held,
              status_valid_q && !past_hold_q && act_active_q && (mse_q < MseWidth'(cfg_i.data_thr)))
+  `HEK_COVER(
+      c_good_but_reload_held,
+      status_valid_q && !past_hold_q && ffe_i.reloaded && act_active_q && (mse_q < MseWidth'(cfg_i.data_thr)))
   `HEK_COVER(c_read_rotation, start_read)
   `HEK_COVER(c_pass_pending, pass_pending_q)
   `HEK_COVER(c_window_active,

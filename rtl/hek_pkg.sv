@@ -424,11 +424,6 @@ package hek_pkg;
     return gears.g2.shift;
   endfunction
 
-  // equalizer hold in symbols from m_c, by role (1 = slave)
-  function automatic logic [GearAgeWidth-1:0] eq_hold_symbols(logic role);
-    return role ? GearAgeWidth'(EqHoldSymbols) : GearAgeWidth'(MasterHoldSymbols);
-  endfunction
-
   // what the FFE and DFE take off their symbol count before the gear lookup, by role and
   // by whether a slave has reloaded its FFE; their hold ends EqHoldSymbols later
   function automatic logic [GearAgeWidth-1:0] gear_age_offset(logic role, logic reloaded);

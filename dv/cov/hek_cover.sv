@@ -119,7 +119,8 @@ module hek_cover
   // The hold from m_c is checked here as well, so the count does not depend on whether
   // the status already includes it.
   assign converge_symbol = eq_status.valid && !eq_status.data;
-  assign past_hold = symbol_age_q >= CountWidth'(eq_hold_symbols(ctl.role));
+  assign past_hold = symbol_age_q >= (ctl.role ? CountWidth'(EqHoldSymbols) :
+      CountWidth'(MasterHoldSymbols));
   assign good_symbol = converge_symbol && eq_status.good && past_hold;
   assign gate_count = CountWidth'(1) << cfg.hold_exp;
   assign data_entry = changed && last_phase_q == PhConverge && phase == PhData;

@@ -122,6 +122,11 @@ module hek_dfe_tb;
     longint good_but_held[2];
     longint hold_edges[2];
     bit last_held_low;
+    // after a reload: symbols that only its hold kept from being good, hold ends at
+    // m_c + 5120 with good symbols on both sides, and good symbols at m_c + 4094
+    longint good_but_reload_held;
+    longint reload_hold_edges;
+    longint good_before_reload;
 
     static function int sat(longint value, int bits);
       longint high = (longint'(1) << (bits - 1)) - 1;
@@ -164,8 +169,11 @@ module hek_dfe_tb;
       last_held_low = 0;
     endfunction
 
-    function int hold_symbols();
-      return slave ? SlaveHold : MasterHold;
+    // end of the hold for the good-symbol rule, which after a reload is m_c + 5120 for the
+    // symbols from its own on
+    function int hold_symbols(int symbol);
+      if (!slave) return MasterHold;
+      return reload_at >= 0 && symbol >= reload_at ? reload_at + 1 + SlaveHold : SlaveHold;
     endfunction
 
     // a reloaded slave holds its updates and counts its gears from m_c + 4096, from the
@@ -227,12 +235,16 @@ module hek_dfe_tb;
         act_count  = 0;
       end
       s.mse  = mse;
-      s.good = (mse < data_thr) && act_active && age >= hold_symbols();
+      s.good = (mse < data_thr) && act_active && age >= hold_symbols(age);
       if ((mse < data_thr) && act_active) begin
-        if (age < hold_symbols()) good_but_held[slave]++;
-        if (age == hold_symbols() && last_held_low) hold_edges[slave]++;
+        if (age < hold_symbols(age)) good_but_held[slave]++;
+        if (age == hold_symbols(age) && last_held_low) hold_edges[slave]++;
+        if (age < hold_symbols(age) && age >= SlaveHold && slave && reload_at >= 0)
+          good_but_reload_held++;
+        if (age == hold_symbols(age) && last_held_low && reload_at >= 0) reload_hold_edges++;
+        if (age == reload_at - 1 && s.good) good_before_reload++;
       end
-      last_held_low = (mse < data_thr) && act_active && age == hold_symbols() - 1;
+      last_held_low = (mse < data_thr) && act_active && age == hold_symbols(age) - 1;
       s.loss = (mse > loss_thr) || (window_end && !act_active);
       s.window_end = window_end;
       if (slave && age >= 2 && age - 2 < SlaveHold && err_of[age-2] != 0) held++;
@@ -306,6 +318,8 @@ module hek_dfe_tb;
   task automatic drive_idle();
     ctl.converge_start = 1'b0;
     ffe = '0;
+    // as in the FFE, the reload flag stays up from the symbol of the reload on
+    ffe.reloaded = model.reload_at >= 0 && model.age > model.reload_at;
     coef_req = '0;
     slot = '0;
   endtask
@@ -704,10 +718,16 @@ module hek_dfe_tb;
           "symbols kept from being good by the hold in both modes");
     check(model.hold_edges[0] > 0 && model.hold_edges[1] > 0,
           "good symbols starting exactly at the hold end in both modes");
+    check(
+        model.good_but_reload_held > 1000 && model.reload_hold_edges > 0
+          && model.good_before_reload > 0,
+        "good symbols up to m_c + 4094 and from m_c + 5120 after a reload, none between");
     $display("hek_dfe_tb: %0d master and %0d slave symbols kept from being good by the hold",
              model.good_but_held[0], model.good_but_held[1]);
     $display("hek_dfe_tb: %0d master and %0d slave hold ends with good symbols on both sides",
              model.hold_edges[0], model.hold_edges[1]);
+    $display("hek_dfe_tb: %0d symbols kept from being good by the reload's hold, %0d hold ends",
+             model.good_but_reload_held, model.reload_hold_edges);
     $display(
         "hek_dfe_tb: %0d symbols, %0d decisions (%0d after a late slot start), %0d readbacks, %0d tap and %0d slicer saturations",
         symbols_sent, pcs_seen, late_delivered, readbacks, model.saturations, model.q_saturations);
