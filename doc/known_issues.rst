@@ -58,21 +58,24 @@ Weaknesses
   independent reading. The top-level tests and the reference model are, and so is
   the echo tail's testbench, which was written from the specification and its
   neighbours' port timing without the unit's body.
-- The cell area is 99.8% of the limit by ``make synth`` (99,826 NAND2), against the
-  plan's estimate of about 87.6%, so the margin is 174 NAND2. The echo tail
-  (``hek_ectail``, 5,000 NAND2) took about twice its budget of about 2,500. The
-  Mueller-Mueller loop brought ``hek_timing`` from about 2,000 to 2,756 NAND2 and
-  ``hek_ffe`` down by about 160 (the Gardner product on its multiplier went). In
-  the timing loop the shift of u by the gain costs about 500, the queue of the
-  pairs' cycle ages about 200 and the queue of their settings about 210, which
-  the exactness of the step rule and of the settings after a cut slot needs.
-  Synthesis results move by a few hundred NAND2 with RTL edits that leave the
-  logic alone, so a small change elsewhere can take the total past the limit. No
-  savings outside the timing loop have been looked for in this tree.
+- The cell area is 99.4% of the limit by ``make synth`` (99,417 NAND2), against the
+  plan's estimate of about 87.6%, so the margin is 583 NAND2. The echo tail
+  (``hek_ectail``, 5,048 NAND2) took about twice its budget of about 2,500. The
+  Mueller-Mueller loop brought ``hek_timing`` from about 2,000 to 2,756 NAND2, and
+  the slave's reload added about 220 more, most of it the 21-bit sum of the main
+  tap measurement, which can no longer use the integrator because the slave's loop
+  runs during its window (3,001 now). In the timing loop the shift of u by the gain
+  costs about 500, the queue of the pairs' cycle ages about 200 and the queue of
+  their settings about 210, which the exactness of the step rule and of the
+  settings after a cut slot needs. The lane ALU written as a plain adder, and the
+  gear lookups of ``hek_dfe`` and ``hek_ecctl`` from masks, saved 834 NAND2 with no
+  change of behaviour (old and new modules proved equivalent with eqy). Synthesis
+  results move by a few hundred NAND2 with RTL edits that leave the logic alone, so
+  a small change elsewhere can still take the total past the limit.
 - Synthesis aims at 85% of the period. At the full period it gives spare time back
   for area until its own layout estimate is just met, and the slack with ideal
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
-- With ideal clocks the slack of ``make synth`` is +0.74 ns. The thinnest paths in
+- With ideal clocks the slack of ``make synth`` is +0.60 ns. The thinnest paths in
   earlier runs were the load constant in ``hek_ecctl`` (from the phase select
   through the ten-term sum into ``load_q``), which measured +0.24 to +0.77 ns
   over several runs, and the DFE's MSE (+0.11 to +0.82 ns), against about +1.3 ns
@@ -80,11 +83,11 @@ Weaknesses
   ``GATE_THR`` first sat in ``hek_dfe`` beside the estimate, and the MSE path then
   had -0.11 ns, so the compare sits in ``hek_probe``. These paths are the next
   ones to restructure.
-- The layout carries 5,999 hold buffers (44,970 um2, ``make pnr``), and 4,514 of
+- The layout carries 5,872 hold buffers (43,435 um2, ``make pnr``), and 4,478 of
   them sit on the word-to-word shifts of the lane banks, flop to flop with no
-  logic between. Such a path would pass without its buffer. Taking the buffer's
-  delay off the routed timing of 294 of these paths left 0.02 to 0.10 ns of hold
-  slack at the fast corner (0.07 ns typical), but the repair buffers every path
+  logic between. Such a path would pass without its buffer. In an earlier layout
+  of the same banks, taking the buffer's delay off the routed timing of 294 of
+  these paths left 0.02 to 0.10 ns of hold slack at the fast corner (0.07 ns typical), but the repair buffers every path
   below its margin of 0.1 ns (``HOLD_SLACK_MARGIN``). With a margin of 0.05 ns
   (``make pnr HOLD_SLACK_MARGIN=0.05``) 148 buffers (1,961 um2) were placed and
   every slack stayed positive. The margin was not changed. Storing the lane
@@ -229,6 +232,18 @@ Weaknesses
   with up to 23.4 steps of movement after m_c + 7,000 (``make twin-acquire
   TWIN_ACQUIRE_CABLES="c1000:5 c1000:6 c1000:7"``), and that seed is slow without
   the reload too.
+- The twin's reload (``make twin-acquire``) is the rule as first written: it
+  compares the mse with 16,384 as a limit given on its command line, and leaves out
+  the phase condition at slot m_c + 4,096 and the later hold end for good symbols,
+  which the review added. Its figures in the specification come from that form.
+- If extra strobes cut slot m_c + 4,096 to about three cycles, the sample of pair
+  m_c + 4,095 reaches the FFE after slot m_c + 4,097 has started, so the RTL takes
+  the phase of the failed attempt and keeps M, where the model reloads. Only an FFE
+  readback after that failed attempt shows it, and no test makes that case.
+- DATA, STOP or START at slot m_c + 4,096, and readback around the reload, are
+  checked in the FFE and DFE unit testbenches and the model's own checks only. The
+  top-level tests reach the reload only on the line (``slave_phase_1`` and
+  ``slave_phase_2`` on short, and others).
 - The master's reload at m_c + 8,192 has the gap that the slave's rule closes by
   its phase condition: for an attempt that ends exactly at slot m_c + 8,192 the
   specification does not say whether the taps are reloaded, so readback after it

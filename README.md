@@ -96,8 +96,8 @@ RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | 99,826 NAND2 (99.8%), of which the echo tail 5,000 and the timing loop 2,756 | `make synth` |
-| setup slack at 75 MHz, slow corner, before layout | not negative | +0.74 ns with ideal clocks and wires by fan-out, +2.04 ns by the synthesis estimate | `make synth` |
+| cell area | at most 100,000 NAND2 | 99,417 NAND2 (99.4%), of which the echo tail 5,048 and the timing loop 3,001 | `make synth` |
+| setup slack at 75 MHz, slow corner, before layout | not negative | +0.60 ns with ideal clocks and wires by fan-out, +2.08 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 77.2 (77.4, 77.4), c300_stub 83.6 (82.7, 83.7), short 77.3 (77.2, 77.3), c_tail 64.3 (64.2, 64.3), c1000_open 48.0 (48.0, 48.0) dB with the echo tail; 31.8 dB on c1000_open without it | `make test TEST=probe_init CABLE=... SEED=...` |
 | ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.19 (61.15, 61.04), c300_stub 61.51 (61.38, 61.19), short 57.06 (57.78, 57.56), c_tail 57.05 (56.64, 56.42) dB with the tail, at most 0.04 dB below the same line without it; c1000_open has no far end, 47.91 (48.19, 47.13) dB with the line silent, listed | `make test TEST=probe_init CABLE=... SEED=...` |
@@ -113,11 +113,11 @@ RTL.
 | planted test bugs | every one killed, proved equivalent or waived with a reason (at most two) | 30 of 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | test suite | every line passes | 141 of 142, and the one that fails (`loop_cut_late`) is a listed known failure | `make test` |
 | formal proofs | every one passes | 17 of 17 tasks, and the bound properties hold in the simulated run | `make formal` |
-| layout of the whole design (37,640 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 48,075 cells, 808,433 um2, 61.5% of a 1,399,160 um2 die | `make pnr` |
-| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +2.49 ns slow, +3.52 ns fast | `make pnr` |
-| hold slack after layout | not negative at the slow and fast corners | +0.22 ns slow, +0.08 ns fast | `make pnr` |
-| APB paths from input to output ports after layout, with a third of the cycle outside the block on each side | not negative at the slow and fast corners | setup +2.49 ns slow and +3.52 ns fast (`paddr_i[3]` to `prdata_o[4]`), hold +0.71 ns and +0.27 ns (`pwrite_i` to `prdata_o[23]`) | `make pnr` |
-| hold buffers in the layout | no target, reported | 5,999 cells, 44,970 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 on the design before the echo tail when the 0.2 ns of setup also applied to hold) | `make pnr` |
+| layout of the whole design (37,184 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 47,682 cells, 803,612 um2, 61.5% of a 1,393,580 um2 die | `make pnr` |
+| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +2.53 ns slow, +3.53 ns fast | `make pnr` |
+| hold slack after layout | not negative at the slow and fast corners | +0.16 ns slow, +0.09 ns fast | `make pnr` |
+| APB paths from input to output ports after layout, with a third of the cycle outside the block on each side | not negative at the slow and fast corners | setup +2.53 ns slow and +3.53 ns fast (`paddr_i[4]` to `prdata_o[3]`), hold +0.66 ns and +0.25 ns (`psel_i` and `penable_i` to `prdata_o[20]`) | `make pnr` |
+| hold buffers in the layout | no target, reported | 5,872 cells, 43,435 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 on the design before the echo tail when the 0.2 ns of setup also applied to hold) | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent, proved in two steps that meet at the synthesized netlist: that netlist against the RTL (26 s), then the routed netlist against it register by register (1 s) | `make eq` |
 | synthesized netlist from X through reset | every output known | 0 errors in 22,019 cycles | `make gls` |
 | synthesized netlist, one top-level test | passes | `reset_apb` (c_noecho, seed 1) passed | `make gls` |
