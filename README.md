@@ -84,13 +84,13 @@ Each figure was measured in this tree by the make target beside it, with the
 register defaults unless the test sets a field. The cable models are those of
 `dv/tests/cases`. Failing items are in `doc/known_issues.rst`.
 
-Every feature is built, and every target of the requirements is met except the
-55 dB after LMS on the open line, which is stated with a far end transmitting and
-the open line has none. One test added in this tree fails: in `loop_cut_late` an
-extra strobe two cycles before the next one cuts a pair, and the front end loses
-that pair's phase-1 residual. Such a strobe ends the attempt anyway, but how far
-the lost sample reaches was not worked out, so this tree is not called a release
-until the fault is mended. Both items and the weaknesses found so far are listed in
+Every feature is built, every line of the suite passes, and every target of the
+requirements is met except the 55 dB after LMS on the open line, which is stated
+with a far end transmitting and the open line has none. One fault is known and not
+mended: a burst of strobes in four consecutive cycles overwrites a sample that the
+front end still holds. Such a burst is a spacing violation that ends the attempt,
+but the lost sample can still reach the DC loop, so this tree is not called a
+release. Both items and the weaknesses found so far are listed in
 `doc/known_issues.rst`. `make pnr`, `make eq` and `make gls` pass on this tree's
 RTL.
 
@@ -107,11 +107,13 @@ RTL.
 | slave mode, c300_stub +100 ppm | as above | DATA after 6,881, 31.8 dB (28.4 dB over the first 2,000), 0 errors in 200,061 | `make test TEST=link CABLE=c300_stub PPM=+100 SEED=3` |
 | two blocks, c300_stub +100 ppm | both in DATA, slave within 60,000 symbols of its probe end, SNR 22 dB, no errors in 200,000 symbols each way | slave DATA after 6,722, SNR 32.1 dB (master 35.5 dB), over the first 2,000 DATA symbols 28.6 dB (master 27.3 dB), 0 errors both ways | `make test TEST=link2 CABLE=c300_stub PPM=+100 SEED=3` |
 | two blocks, short -100 ppm | as above | slave DATA after 7,334, SNR 31.1 dB (master 36.7 dB), over the first 2,000 DATA symbols 25.3 dB (master 27.7 dB), 0 errors both ways | `make test TEST=link2 CABLE=short PPM=-100 SEED=3` |
-| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 8,518 and 13,604, SNR 30.4 and 30.5 dB (master 34.4 and 33.1 dB, DATA 51,677 and 74,485 symbols after its own probe), over the first 2,000 DATA symbols 27.1 and 26.5 dB (master 31.2 and 25.1 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
-| master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable, SNR 22 dB at both ends over the first 2,000 DATA symbols and over the run | 40 of 40 points at 0 ppm and 16 of 16 on c1000 at +100 and -100 ppm; lowest figure over the first 2,000 DATA symbols 25.0 dB at the master and 26.0 dB at the slave; no gate ran out | `make test` (lines `sweep2_0` to `sweep2_7`) |
+| two blocks, c1000 +100 and -100 ppm | as above | slave DATA after 8,518 and 11,417, SNR 30.3 and 31.7 dB (master 34.4 and 32.1 dB, DATA 51,677 and 70,620 symbols after its own probe), over the first 2,000 DATA symbols 27.1 and 30.0 dB (master 31.2 and 24.0 dB), 0 errors both ways | `make test TEST=link2 CABLE=c1000 PPM=+100 SEED=3`, and `PPM=-100` |
+| slave from eight far-end phases over one symbol at its first CONVERGE slot m_c, short, c300_stub and c1000 at +100 and -100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors; DATA within 24,576 symbols of m_c (the test's margin, half the CONVERGE timeout) | 48 of 48 points, DATA 4,621 to 9,046 symbols after m_c (the five points that reload their main tap 8,363 to 9,046), at least 25.2 dB over the first 2,000 DATA symbols, 0 errors in 10,000 decisions each | `make test` (lines `slave_phase_0` to `slave_phase_7`) |
+| two blocks in the documented start orders on short and c300_stub, delay, slave ppm and converter phase drawn | both in DATA, no link loss for 20,000 symbols, SNR 22 dB | 9 of 9 lines, slave DATA 3,756 to 8,436 symbols after m_c, at least 24.7 dB at the master and 25.0 dB at the slave over the first 2,000 DATA symbols | `make test` (lines `order_drawn_*`) |
+| master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable, SNR 22 dB at both ends over the first 2,000 DATA symbols and over the run | 40 of 40 points at 0 ppm and 16 of 16 on c1000 at +100 and -100 ppm; lowest figure over the first 2,000 DATA symbols 25.0 dB at the master and 25.9 dB at the slave; no gate ran out | `make test` (lines `sweep2_0` to `sweep2_7`) |
 | RTL line and branch coverage over both testbenches (every single-instance line, the start orders, `link2` on c1000 at +100 ppm and `gate_bound_max`) | at least 90% each | 97.9% of lines (1,121 of 1,145), 94.4% of branches (691 of 732), every one of the 64 plan cover points hit | `make coverage` |
 | planted test bugs | every one killed, proved equivalent or waived with a reason (at most two) | 30 of 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| test suite | every line passes | 141 of 142, and the one that fails (`loop_cut_late`) is a listed known failure | `make test` |
+| test suite | every line passes | 199 of 199 | `make test` |
 | formal proofs | every one passes | 17 of 17 tasks, and the bound properties hold in the simulated run | `make formal` |
 | layout of the whole design (37,184 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 47,682 cells, 803,612 um2, 61.5% of a 1,393,580 um2 die | `make pnr` |
 | setup slack after layout, 75 MHz | not negative at the slow and fast corners | +2.53 ns slow, +3.53 ns fast | `make pnr` |
