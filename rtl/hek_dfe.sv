@@ -111,34 +111,6 @@ module hek_dfe
     return (a == b) ? 2'sd1 : -2'sd1;
   endfunction
 
-  // Gear of an age from masks, where gear_shift of hek_pkg uses an adder and two
-  // comparators. The age is below 2^DUR0 when no bit from DUR0 up is set. Otherwise
-  // age - 2^DUR0, which flips the bits from DUR0 up to the lowest set one, is checked
-  // against 2^DUR1 the same way.
-  function automatic logic [3:0] gear_shift_by_masks(hek_gears_t gears,
-                                                     logic [GearAgeWidth-1:0] age);
-    logic [GearAgeWidth-1:0] from_first;
-    logic [GearAgeWidth-1:0] from_second;
-    logic [GearAgeWidth-1:0] rest;
-    logic borrow;
-    for (int unsigned index = 0; index < GearAgeWidth; index++) begin
-      from_first[index]  = index >= gears.g0.dur;
-      from_second[index] = index >= gears.g1.dur;
-    end
-    borrow = 1'b0;
-    for (int unsigned index = 0; index < GearAgeWidth; index++) begin
-      rest[index] = age[index] ^ (from_first[index] && !borrow);
-      borrow = borrow || (from_first[index] && age[index]);
-    end
-    if ((age & from_first) == '0) begin
-      return gears.g0.shift;
-    end
-    if ((rest & from_second) == '0) begin
-      return gears.g1.shift;
-    end
-    return gears.g2.shift;
-  endfunction
-
   // pass sequencer
   logic pass_active_q;
   logic pass_update_q;
@@ -378,8 +350,7 @@ module hek_dfe
     if (!rst_ni) begin
       step_shift_q <= '1;
     end else if (start_update) begin
-      step_shift_q <= cfg_i.dfe_freeze || lms_hold ? '1 :
-          gear_shift_by_masks(cfg_i.dfe_gears, gear_age);
+      step_shift_q <= cfg_i.dfe_freeze || lms_hold ? '1 : gear_shift(cfg_i.dfe_gears, gear_age);
     end
   end
 

@@ -92,34 +92,6 @@ module hek_ecctl
     return PassNone;
   endfunction
 
-  // Gear of an age from masks, where gear_shift of hek_pkg uses an adder and two
-  // comparators. The age is below 2^DUR0 when no bit from DUR0 up is set. Otherwise
-  // age - 2^DUR0, which flips the bits from DUR0 up to the lowest set one, is checked
-  // against 2^DUR1 the same way.
-  function automatic logic [3:0] gear_shift_by_masks(hek_gears_t gears,
-                                                     logic [GearAgeWidth-1:0] age);
-    logic [GearAgeWidth-1:0] from_first;
-    logic [GearAgeWidth-1:0] from_second;
-    logic [GearAgeWidth-1:0] rest;
-    logic borrow;
-    for (int unsigned index = 0; index < GearAgeWidth; index++) begin
-      from_first[index]  = index >= gears.g0.dur;
-      from_second[index] = index >= gears.g1.dur;
-    end
-    borrow = 1'b0;
-    for (int unsigned index = 0; index < GearAgeWidth; index++) begin
-      rest[index] = age[index] ^ (from_first[index] && !borrow);
-      borrow = borrow || (from_first[index] && age[index]);
-    end
-    if ((age & from_first) == '0) begin
-      return gears.g0.shift;
-    end
-    if ((rest & from_second) == '0) begin
-      return gears.g1.shift;
-    end
-    return gears.g2.shift;
-  endfunction
-
   // slot plan
   logic [SlotIndexWidth-1:0] next_index;
   hek_pass_e plan;
@@ -507,7 +479,7 @@ module hek_ecctl
     if (check_q) begin
       gear_shift_now = {1'b0, cfg_i.check_shift};
     end else begin
-      gear_shift_now = {1'b0, gear_shift_by_masks(cfg_i.ec_gears, age_q)} + GearShiftOffset;
+      gear_shift_now = {1'b0, gear_shift(cfg_i.ec_gears, age_q)} + GearShiftOffset;
     end
   end
 

@@ -410,15 +410,27 @@ package hek_pkg;
   // gear of a pair counted from the first CONVERGE slot
   localparam int unsigned GearAgeWidth = 17;
 
+  // The age is below 2^DUR0 when no bit from DUR0 up is set. Otherwise age - 2^DUR0, which
+  // flips the bits from DUR0 up to the lowest set one, is checked against 2^DUR1 the same way.
+  // These masks and the borrow chain are smaller than an adder and two comparators.
   function automatic logic [3:0] gear_shift(hek_gears_t gears, logic [GearAgeWidth-1:0] age);
-    logic [GearAgeWidth-1:0] end0;
-    logic [GearAgeWidth-1:0] end1;
-    end0 = GearAgeWidth'(1'b1) << gears.g0.dur;
-    end1 = end0 + (GearAgeWidth'(1'b1) << gears.g1.dur);
-    if (age < end0) begin
+    logic [GearAgeWidth-1:0] from_first;
+    logic [GearAgeWidth-1:0] from_second;
+    logic [GearAgeWidth-1:0] rest;
+    logic borrow;
+    for (int unsigned index = 0; index < GearAgeWidth; index++) begin
+      from_first[index]  = index >= gears.g0.dur;
+      from_second[index] = index >= gears.g1.dur;
+    end
+    borrow = 1'b0;
+    for (int unsigned index = 0; index < GearAgeWidth; index++) begin
+      rest[index] = age[index] ^ (from_first[index] && !borrow);
+      borrow = borrow || (from_first[index] && age[index]);
+    end
+    if ((age & from_first) == '0) begin
       return gears.g0.shift;
     end
-    if (age < end1) begin
+    if ((rest & from_second) == '0) begin
       return gears.g1.shift;
     end
     return gears.g2.shift;
