@@ -58,24 +58,25 @@ Weaknesses
   independent reading. The top-level tests and the reference model are, and so is
   the echo tail's testbench, which was written from the specification and its
   neighbours' port timing without the unit's body.
-- The cell area is 99.4% of the limit by ``make synth`` (99,417 NAND2), against the
-  plan's estimate of about 87.6%, so the margin is 583 NAND2. The echo tail
-  (``hek_ectail``, 5,048 NAND2) took about twice its budget of about 2,500. The
+- The cell area is 99.2% of the limit by ``make synth`` (99,202 NAND2), against the
+  plan's estimate of about 87.6%, so the margin is 798 NAND2. The echo tail
+  (``hek_ectail``, 5,074 NAND2) took about twice its budget of about 2,500. The
   Mueller-Mueller loop brought ``hek_timing`` from about 2,000 to 2,756 NAND2, and
   the slave's reload added about 220 more, most of it the 21-bit sum of the main
   tap measurement, which can no longer use the integrator because the slave's loop
-  runs during its window (3,001 now). In the timing loop the shift of u by the gain
+  runs during its window (3,008 now). In the timing loop the shift of u by the gain
   costs about 500, the queue of the pairs' cycle ages about 200 and the queue of
   their settings about 210, which the exactness of the step rule and of the
   settings after a cut slot needs. The lane ALU written as a plain adder, and the
-  gear lookups of ``hek_dfe`` and ``hek_ecctl`` from masks, saved 834 NAND2 with no
-  change of behaviour (old and new modules proved equivalent with eqy). Synthesis
+  gear lookup from masks, which the EC, FFE and DFE now share, saved about 1,000
+  NAND2 with no change of behaviour (the old and new lane, DFE and EC control
+  modules were proved equivalent with eqy). Synthesis
   results move by a few hundred NAND2 with RTL edits that leave the logic alone, so
   a small change elsewhere can still take the total past the limit.
 - Synthesis aims at 85% of the period. At the full period it gives spare time back
   for area until its own layout estimate is just met, and the slack with ideal
   clocks then moved by up to 1 ns between runs of nearly the same RTL.
-- With ideal clocks the slack of ``make synth`` is +0.60 ns. The thinnest paths in
+- With ideal clocks the slack of ``make synth`` is +0.76 ns. The thinnest paths in
   earlier runs were the load constant in ``hek_ecctl`` (from the phase select
   through the ten-term sum into ``load_q``), which measured +0.24 to +0.77 ns
   over several runs, and the DFE's MSE (+0.11 to +0.82 ns), against about +1.3 ns

@@ -64,6 +64,15 @@ wait with its own bound, ``GATE_EXPIRED`` kept through link loss, strobe loss an
 STOP and cleared by START, a START during a wait, and the CONVERGE timeout held
 off while a wait runs and taken one slot after a bad symbol ends it.
 
+For the slave's reload from half a symbol off the checks work the taps, the DFE,
+the held updates and the gears after a reload out by hand from the model's own
+sample and error streams, on a line made for it and on symbols given one at a
+time. They cover an mse of 16,383 and 16,384 after m_c + 4,092, a tie of the two
+phases, the window's first and last pairs, DATA, STOP and START at slot
+m_c + 4,096 and STOP one slot later, ``FFE_MAIN`` 15, the freeze bits, master
+mode, and the good symbols around m_c + 4,095 and m_c + 5,120 with and without a
+reload.
+
 Tests
 -----
 

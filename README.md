@@ -96,8 +96,8 @@ RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cell area | at most 100,000 NAND2 | 99,417 NAND2 (99.4%), of which the echo tail 5,048 and the timing loop 3,001 | `make synth` |
-| setup slack at 75 MHz, slow corner, before layout | not negative | +0.60 ns with ideal clocks and wires by fan-out, +2.08 ns by the synthesis estimate | `make synth` |
+| cell area | at most 100,000 NAND2 | 99,202 NAND2 (99.2%), of which the echo tail 5,074 and the timing loop 3,008 | `make synth` |
+| setup slack at 75 MHz, slow corner, before layout | not negative | +0.76 ns with ideal clocks and wires by fan-out, +2.03 ns by the synthesis estimate | `make synth` |
 | probe start to coefficients loaded | at most 33,000 symbols | 32,868 (latency 1) | `make test TEST=probe_init CABLE=c1000 SEED=7` |
 | initial ERLE, far end silent, seed 7 (11, 13) | at least 45 dB | c1000 77.2 (77.4, 77.4), c300_stub 83.6 (82.7, 83.7), short 77.3 (77.2, 77.3), c_tail 64.3 (64.2, 64.3), c1000_open 48.0 (48.0, 48.0) dB with the echo tail; 31.8 dB on c1000_open without it | `make test TEST=probe_init CABLE=... SEED=...` |
 | ERLE after 50,000 symbols of LMS, far end on, seed 7 (11, 13) | at least 55 dB | c1000 61.19 (61.15, 61.04), c300_stub 61.51 (61.38, 61.19), short 57.06 (57.78, 57.56), c_tail 57.05 (56.64, 56.42) dB with the tail, at most 0.04 dB below the same line without it; c1000_open has no far end, 47.91 (48.19, 47.13) dB with the line silent, listed | `make test TEST=probe_init CABLE=... SEED=...` |
