@@ -68,7 +68,7 @@ For the slave's reload from half a symbol off the checks work the taps, the DFE,
 the held updates and the gears after a reload out by hand from the model's own
 sample and error streams, on a line made for it and on symbols given one at a
 time. They cover an mse of 16,383 and 16,384 after m_c + 4,092, a tie of the two
-phases, the window's first and last pairs, DATA, STOP and START at slot
+phases, the window's first and last pairs, DATA and STOP at slot
 m_c + 4,096 and STOP one slot later, ``FFE_MAIN`` 15, the freeze bits, master
 mode, and the good symbols around m_c + 4,095 and m_c + 5,120 with and without a
 reload.
