@@ -84,7 +84,7 @@ Weaknesses
   ``GATE_THR`` first sat in ``hek_dfe`` beside the estimate, and the MSE path then
   had -0.11 ns, so the compare sits in ``hek_probe``. These paths are the next
   ones to restructure.
-- The layout carries 5,872 hold buffers (43,435 um2, ``make pnr``), and 4,478 of
+- The layout carries 5,965 hold buffers (44,402 um2, ``make pnr``), and 4,547 of
   them sit on the word-to-word shifts of the lane banks, flop to flop with no
   logic between. Such a path would pass without its buffer. In an earlier layout
   of the same banks, taking the buffer's delay off the routed timing of 294 of

@@ -115,12 +115,12 @@ RTL.
 | planted test bugs | every one killed, proved equivalent or waived with a reason (at most two) | 28 of 32 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | test suite | every line passes | 199 of 199 | `make test` |
 | formal proofs | every one passes | 17 of 17 tasks, and the bound properties hold in the simulated run | `make formal` |
-| layout of the whole design (37,184 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 47,682 cells, 803,612 um2, 61.5% of a 1,393,580 um2 die | `make pnr` |
-| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +2.53 ns slow, +3.53 ns fast | `make pnr` |
-| hold slack after layout | not negative at the slow and fast corners | +0.16 ns slow, +0.09 ns fast | `make pnr` |
-| APB paths from input to output ports after layout, with a third of the cycle outside the block on each side | not negative at the slow and fast corners | setup +2.53 ns slow and +3.53 ns fast (`paddr_i[4]` to `prdata_o[3]`), hold +0.66 ns and +0.25 ns (`psel_i` and `penable_i` to `prdata_o[20]`) | `make pnr` |
-| hold buffers in the layout | no target, reported | 5,872 cells, 43,435 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 on the design before the echo tail when the 0.2 ns of setup also applied to hold) | `make pnr` |
-| routed netlist against the RTL | equivalent | equivalent, proved in two steps that meet at the synthesized netlist: that netlist against the RTL (26 s), then the routed netlist against it register by register (1 s) | `make eq` |
+| layout of the whole design (37,012 cells from synthesis) | every net routed, no router DRC violation | 0 unrouted, 0 DRC, 47,586 cells, 804,663 um2, 61.6% of a 1,390,650 um2 die | `make pnr` |
+| setup slack after layout, 75 MHz | not negative at the slow and fast corners | +2.42 ns slow, +3.49 ns fast | `make pnr` |
+| hold slack after layout | not negative at the slow and fast corners | +0.22 ns slow, +0.085 ns fast | `make pnr` |
+| APB paths from input to output ports after layout, with a third of the cycle outside the block on each side | not negative at the slow and fast corners | setup +2.42 ns slow and +3.49 ns fast (`paddr_i[7]` to `prdata_o[17]`), hold +0.71 ns and +0.26 ns (`paddr_i[7]` and `pwrite_i` to `prdata_o[22]`) | `make pnr` |
+| hold buffers in the layout | no target, reported | 5,965 cells, 44,402 um2 with 0.05 ns of hold uncertainty after clock tree synthesis (7,114 cells, 111,878 um2 on the design before the echo tail when the 0.2 ns of setup also applied to hold) | `make pnr` |
+| routed netlist against the RTL | equivalent | equivalent, proved in two steps that meet at the synthesized netlist: that netlist against the RTL (35 s), then the routed netlist against it register by register (2 s) | `make eq` |
 | synthesized netlist from X through reset | every output known | 0 errors in 22,019 cycles | `make gls` |
 | synthesized netlist, one top-level test | passes | `reset_apb` (c_noecho, seed 1) passed | `make gls` |
 
