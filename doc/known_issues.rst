@@ -263,6 +263,11 @@ Weaknesses
   slot start, but the lost sample can still belong to it. ``hek_rxfront_tb``
   draws one or two extra strobes in a gap, which keep every sample, and three
   were tried by hand only.
+- At the top level the front end never forms a held phase-1 sample ahead of a
+  held phase-0 sample (unit cover point ``c_phase1_older`` is 0 in ``make
+  coverage``): in ``loop_cut_late`` the cut frees the waiting phase-0 sample first,
+  so the phase-1 sample forms before the next phase-0 sample is held. That order
+  is run in ``hek_rxfront_tb`` only.
 - Two loop steps meet in one slot only after a slot cut by an extra strobe or
   after the strobes stop. The specification then issues the earlier symbol's step
   and drops the other, and drops a step whose slot ends before its cycle 2, so
