@@ -222,7 +222,9 @@ Weaknesses
   and c1000 on four seeds, c_tail on two, eight far-end phases at m_c, +100 and
   -100 ppm), and the suite runs 48 slaves on seed 60 (``slave_phase_0`` to
   ``slave_phase_7`` on short, c300_stub and c1000) and nine drawn start orders of
-  two blocks. On these cable tables only short and c_tail start half a symbol off
+  two blocks. 32 more drawn start orders (seeds 100 to 131, four of each order on
+  short and c300_stub, not in the suite) all linked, with the slave in DATA 3,685
+  to 8,436 symbols after m_c. On these cable tables only short and c_tail start half a symbol off
   at eighths of a symbol, and c300_stub never did. The line models of two
   first-order sections that first showed the fault were not built.
 - The reload is decided once per attempt, on one mse value and one comparison of
