@@ -111,7 +111,7 @@ RTL.
 | slave from eight far-end phases over one symbol at its first CONVERGE slot m_c, short, c300_stub and c1000 at +100 and -100 ppm | DATA within 60,000 symbols of probe end, SNR 22 dB, no errors; DATA within 24,576 symbols of m_c (the test's margin, half the CONVERGE timeout) | 48 of 48 points, DATA 4,621 to 9,046 symbols after m_c (the five points that reload their main tap 8,363 to 9,046), at least 25.2 dB over the first 2,000 DATA symbols, 0 errors in 10,000 decisions each | `make test` (lines `slave_phase_0` to `slave_phase_7`) |
 | two blocks in the documented start orders on short and c300_stub, delay, slave ppm and converter phase drawn | both in DATA, no link loss for 20,000 symbols, SNR 22 dB | 9 of 9 lines, slave DATA 3,756 to 8,436 symbols after m_c, at least 24.7 dB at the master and 25.0 dB at the slave over the first 2,000 DATA symbols | `make test` (lines `order_drawn_*`) |
 | master-mode phase sweep, eight phases over one symbol | DATA with no symbol errors on every cable, SNR 22 dB at both ends over the first 2,000 DATA symbols and over the run | 40 of 40 points at 0 ppm and 16 of 16 on c1000 at +100 and -100 ppm; lowest figure over the first 2,000 DATA symbols 25.0 dB at the master and 25.9 dB at the slave; no gate ran out | `make test` (lines `sweep2_0` to `sweep2_7`) |
-| RTL line and branch coverage over both testbenches (every single-instance line, the start orders with the drawn ones, `link2` on c1000 at +100 ppm and `gate_bound_max`) | at least 90% each | 98.2% of lines (1,172 of 1,194), 94.1% of branches (715 of 760), every one of the 64 plan cover points hit | `make coverage` |
+| RTL line and branch coverage over both testbenches (every single-instance line, the start orders with the drawn ones, `link2` on c1000 at +100 ppm and `gate_bound_max`) | at least 90% each | 98.1% of lines (1,146 of 1,168), 94.5% of branches (711 of 752), every one of the 64 plan cover points hit | `make coverage` |
 | planted test bugs | every one killed, proved equivalent or waived with a reason (at most two) | 28 of 32 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | test suite | every line passes | 199 of 199 | `make test` |
 | formal proofs | every one passes | 17 of 17 tasks, and the bound properties hold in the simulated run | `make formal` |
