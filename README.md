@@ -72,7 +72,7 @@ The interface specification is `doc/interface.rst`, the register header
 | `make pnr` | synthesis, then layout of the whole design for IHP SG13G2 and its sign-off check (not in CI) |
 | `make eq` | equivalence of the routed netlist with the RTL, through the synthesized netlist (not in CI) |
 | `make gls` | the synthesized netlist from X through reset, and one top-level test on it (not in CI) |
-| `make twin-tail`, `make twin-master`, `make twin-timing` | studies on the double-precision twin: echo tail, master-mode phase sweep, timing detectors |
+| `make twin-tail`, `make twin-master`, `make twin-timing`, `make twin-acquire` | studies on the double-precision twin: echo tail, master-mode phase sweep, timing detectors, the slave's acquisition with its reload |
 
 The tools behind each step and their versions are listed in `tools/README.rst`.
 The cable tables in `dv/tests/cases` are written by `dv/scripts/gen_cables.py`
