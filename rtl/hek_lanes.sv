@@ -96,17 +96,9 @@ module hek_lanes
     ));
     assign borrow[lane] = product && lane_cmd_i.minus[lane];
 
-`ifndef SYNTHESIS
-    // The wrap check forms a sum of its own, so that it stays independent of what it
-    // checks.
-    logic signed [WordWidth:0] exact_sum;
-    assign exact_sum = (WordWidth + 1)'(base) + (WordWidth + 1)'(addend) + $signed(
-        (WordWidth + 1)'(lane_cmd_i.minus[lane])
-    );
-`endif
-    `HEK_ASSERT(
-        a_word_no_wrap,
-        lane_cmd_i.shift && !$isunknown(exact_sum) |-> tail[WordWidth-1] == exact_sum[WordWidth])
+    // the saturated word keeps the sign of the exact sum
+    `HEK_ASSERT(a_word_no_wrap,
+                lane_cmd_i.shift && !$isunknown(sum) |-> tail[WordWidth-1] == sum[WordWidth])
     `HEK_ASSERT(a_load_head_range, load |-> head[WordWidth-1] == head[WordWidth-2])
   end
 
