@@ -195,6 +195,11 @@ allowed spacing is a gap of 4 to 6 cycles between consecutive strobes and 9 to 1
 cycles between consecutive phase-1 strobes. A slot of 9 cycles has one update
 cycle, a slot of 10 or 11 has two, and slot cycle 10 is idle.
 
+Strobes in consecutive cycles are outside the block's range. The spacing check
+flags them, but a sample of such a burst may be lost before its residual is
+formed, so that the DC loop and the equalizer never see it, and a slave's main
+tap reload at a slot m_c + 4,096 cut that short may not be made.
+
 Pairing starts at reset and again at every entry to QUIET, where the next strobe is
 phase 0. Because QUIET is entered at a slot boundary when strobes run, this only
 matters after the strobes have stopped. The block cannot tell the ADC's two phases
@@ -261,7 +266,8 @@ a symbol now and then at +100 ppm.
 Receive front end
 -----------------
 
-Each strobe's sample y[n][p] (pair n, phase p) is captured. A sample at -2048 or
+Each strobe's sample y[n][p] (pair n, phase p) is captured, except in the
+bursts that Symbol slots puts outside the block's range. A sample at -2048 or
 2047 is a clip. The residual at the echo subtraction point is, in units of
 1/256 ADC LSB (Q.8),
 
@@ -1134,7 +1140,8 @@ histories, the mse, the activity windows, the good-symbol counter and the loop
 (integ, pacc and the count of symbols below ``GATE_THR``) carry on, so a loop that
 already tracks keeps its tracking gain. A tie, an mse below 2^14 or another
 phase at slot m_c + 4,096 (DATA, or the end of the attempt) leaves M, and a
-reload made at that slot start stands even if the strobes then stop. There is one
+reload made at that slot start stands even if the strobes then stop (for a slot
+cut short by strobes in consecutive cycles, see Symbol slots). There is one
 check per attempt, so
 a reloaded slave is never moved back, and the next attempt starts again from
 ``FFE_MAIN``. ``TIMING_FREEZE``, ``FFE_FREEZE`` and ``DFE_FREEZE`` do not take

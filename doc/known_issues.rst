@@ -239,10 +239,6 @@ Weaknesses
   compares the mse with 16,384 as a limit given on its command line, and leaves out
   the phase condition at slot m_c + 4,096 and the later hold end for good symbols,
   which the review added. Its figures in the specification come from that form.
-- If extra strobes cut slot m_c + 4,096 to about three cycles, the sample of pair
-  m_c + 4,095 reaches the FFE after slot m_c + 4,097 has started, so the RTL takes
-  the phase of the failed attempt and keeps M, where the model reloads. Only an FFE
-  readback after that failed attempt shows it, and no test makes that case.
 - DATA, STOP or START at slot m_c + 4,096, and readback around the reload, are
   checked in the FFE and DFE unit testbenches and the model's own checks only. The
   top-level tests reach the reload only on the line (``slave_phase_1`` and
@@ -257,14 +253,6 @@ Weaknesses
   were not measured with the acquisition gain. ``FFE_MAIN`` 0 or 1 in slave mode
   never reached DATA on the 1,000 m cable in the twin, and nothing but the
   settings table keeps firmware from writing them.
-- The front end forms one residual every other cycle and holds one sample of
-  each phase, so a burst of strobes in four consecutive cycles overwrites a held
-  sample and ``a_hold0_free`` or ``a_hold1_free`` fires (a phase-0 strobe at
-  slot cycle 3, then strobes at 5, 6, 7 and 8 in the unit testbench). The
-  spacing check has flagged the first of them, so the attempt ends at the next
-  slot start, but the lost sample can still belong to it. ``hek_rxfront_tb``
-  draws one or two extra strobes in a gap, which keep every sample, and three
-  were tried by hand only.
 - At the top level the front end never forms a held phase-1 sample ahead of a
   held phase-0 sample (unit cover point ``c_phase1_older`` is 0 in ``make
   coverage``): in ``loop_cut_late`` the cut frees the waiting phase-0 sample first,

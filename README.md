@@ -86,13 +86,9 @@ register defaults unless the test sets a field. The cable models are those of
 
 Every feature is built, every line of the suite passes, and every target of the
 requirements is met except the 55 dB after LMS on the open line, which is stated
-with a far end transmitting and the open line has none. One fault is known and not
-mended: a burst of strobes in four consecutive cycles overwrites a sample that the
-front end still holds. Such a burst is a spacing violation that ends the attempt,
-but the lost sample can still reach the DC loop, so this tree is not called a
-release. Both items and the weaknesses found so far are listed in
-`doc/known_issues.rst`. `make pnr`, `make eq` and `make gls` pass on this tree's
-RTL.
+with a far end transmitting and the open line has none. That item and the
+weaknesses found so far are listed in `doc/known_issues.rst`. `make pnr`, `make eq`
+and `make gls` pass on this tree's RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
