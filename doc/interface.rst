@@ -1142,9 +1142,8 @@ already tracks keeps its tracking gain. A tie, an mse below 2^14 or another
 phase at slot m_c + 4,096 (DATA, or the end of the attempt) leaves M, and a
 reload made at that slot start stands even if the strobes then stop (for a slot
 cut short by strobes in consecutive cycles, see Symbol slots). There is one
-check per attempt, so
-a reloaded slave is never moved back, and the next attempt starts again from
-``FFE_MAIN``. ``TIMING_FREEZE``, ``FFE_FREEZE`` and ``DFE_FREEZE`` do not take
+check per attempt, so a reloaded slave is never moved back, and the next attempt
+starts again from ``FFE_MAIN``. ``TIMING_FREEZE``, ``FFE_FREEZE`` and ``DFE_FREEZE`` do not take
 part, because the reload loads taps as the load at m_c does. Master mode keeps its
 own rule above.
 
@@ -1804,9 +1803,8 @@ word requested in the last twelve cycles before the first CONVERGE slot m_c, or 
 the first two CONVERGE slots, which is captured by the end of slot m_c + 3. A word
 requested around a slave's reload (see Timing recovery) is captured within the
 usual two slots and gives the value from before or after the reload, whichever
-the word held at capture. When the
-strobes stop in CONVERGE or DATA, the capture follows the FAIL that strobe loss
-brings. An FFE readback before the first CONVERGE slot after reset returns an
+the word held at capture. When the strobes stop in CONVERGE or DATA, the capture
+follows the FAIL that strobe loss brings. An FFE readback before the first CONVERGE slot after reset returns an
 unspecified value. The DFE taps are cleared eight cycles after reset, so a DFE
 readback before the first CONVERGE returns 0. The EC bank words are cleared in the
 first nine cycles after reset, so an EC readback before the first correlation pass
